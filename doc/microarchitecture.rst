@@ -1,0 +1,195 @@
+Bzura-AWC microarchitecture
+===========================
+
+The block is built from eight units, a memory port and two small output
+arbiters, all on one clock ``clk`` with the active-low asynchronous reset
+``rst_n``. Every unit is a module with the ``bza_`` prefix, and every signal
+between units carries the prefix of the unit that drives it (``in_`` intake,
+``rl_`` range lock, ``sm_`` shadow map, ``pt_`` program tracker, ``cs_`` commit
+sequencer, ``jw_`` journal writer, ``ap_`` apply engine, ``rd_`` L2P reader,
+``ax_`` memory port, ``ca_`` completion arbiter, ``ra_`` release arbiter,
+``cr_`` CSR block, ``pw_`` power-loss controller, ``rp_`` replay engine).
+Widths and codes come from ``rtl/include/bza_params.vh`` and
+``rtl/include/bza_defs.vh``.
+
+.. code-block:: text
+
+   descriptor --> bza_intake --+--> bza_range_lock <------------------+
+                    |          |       | ready vector                 |
+                    | alloc    |       v                              |
+                    +-----> bza_prog_tracker   bza_commit_seq --> bza_journal_wr --> AXI (journal)
+                    |          |  programs        ^  records           | durable
+                    +-----> bza_l2p_read          |                    v
+                    |   (prefetch, host reads)    |               bza_apply --> AXI (L2P), releases
+                    +-----> bza_shadow_map <------+--------------------+
+                                   rows, new and old PPAs
+
+Units
+-----
+
+=====================  ============================================================
+Module                 Contents
+=====================  ============================================================
+``bza_intake``         descriptor checks, slot allocator, row allocation, alloc broadcast
+``bza_range_lock``     slot table, dependency matrix, read locks, apply window, stale masks
+``bza_shadow_map``     new-PPA and old-PPA arrays, entry states, slot row table, row free list
+``bza_prog_tracker``   PPA grants, program issue, completion counting, reissue, retire queue
+``bza_commit_seq``     record selection, sequence numbers, ring space, apply backlog
+``bza_journal_wr``     record build, CRC-32C, journal bursts, durability, completions
+``bza_crc32c``         two-stage CRC-32C over 128-bit beats
+``bza_apply``          apply queue, L2P bursts, forwarding history, releases, applied pointer
+``bza_l2p_read``       prefetch of old PPAs and host read translation
+``bza_axi_port``       AR and AW arbitration, read ID pool, W ordering, B and R routing
+``bza_cpl_arb``        completion port arbiter
+``bza_rel_arb``        release port arbiter
+``bza_csr``            APB4 registers, counters, error log, interrupt
+``bza_pwr_ctl``        power_fail_n synchronizer and debounce, freeze
+=====================  ============================================================
+
+Shared wrappers are ``bza_ram_1r1w`` (synchronous read, one read and one write
+port, per-lane write enables), ``bza_fifo`` (valid/ready FIFO with occupancy) and
+``bza_sync`` (two-flop synchronizer).
+
+Unit interfaces
+---------------
+
+All events named ``*_valid`` without a ``*_ready`` partner are single-cycle
+pulses that the receiver must always accept. Where a ready exists, a transfer
+happens in a cycle with both high, and the ready of a unit never depends
+combinationally on the valid it qualifies unless stated.
+
+Intake
+~~~~~~
+
+A write first takes a free slot from the intake's own 64-bit busy vector and
+pops one row per touched group from the shadow map (``in_row_pop`` takes
+``sm_row_head`` when ``sm_row_avail`` is high). When it has all rows, and
+``pt_job_ready`` and ``rd_pf_ready`` are high, it raises ``in_rl_valid`` with the
+slot, chunk and mask. The cycle of the handshake with ``rl_in_ready`` is the
+allocation. In that cycle ``in_alloc_valid`` broadcasts the slot, first LPN,
+count, mask, host tag and row list to the shadow map (slot row table), the
+program tracker (job), the L2P reader (prefetch job) and the commit sequencer
+(slot information). Row ``g`` of ``in_alloc_rows`` (bits ``9g+8:9g``) is the row
+of group ``g`` of the chunk and is meaningful only for touched groups.
+A slot returns to the busy vector on ``ap_slot_free_valid`` (applied) or
+``jw_slot_free_valid`` (rolled back after an abort). A read goes to the L2P
+reader on the ``in_rd_*`` stream. Invalid descriptors are answered on the
+``in_cpl_*`` stream to the completion arbiter.
+
+Range lock
+~~~~~~~~~~
+
+Three requesters share one round-robin arbiter into the two-stage compare
+pipeline: the intake (allocation), the L2P reader (lock or unlock of a read
+lock) and the apply engine (window request or unlock). The ready of each is
+the arbiter grant in that cycle and may depend on its valid. Stage 1 compares
+chunk numbers and registers the match vectors. Stage 2 intersects masks,
+qualifies by slot state, decides, writes the tables at the end of the cycle,
+and patches the one table entry that the previous stage-2 request wrote. A
+lock request is answered two cycles after its handshake on ``rl_rd_rsp_*`` or
+``rl_ap_rsp_*`` with grant or deny and the entry index. Unlocks get no answer.
+A denied requester asks again. A denied window request is held as the waiting
+apply, and it blocks every new overlapping read lock until a window request is
+granted.
+
+Out-of-pipeline events update the slot table directly and are applied to the
+stage-2 decision of the same cycle: ``pt_rl_done`` (every program passed),
+``pt_rl_abort`` (slot aborting), ``cs_rl_seq`` (sequenced, clears the slot's
+dependency column), ``jw_rl_durable``, ``ap_slot_free`` and ``jw_slot_free``
+(slot freed, clears its column). An unlock of a prefetch lock sets the slot's
+prefetch-complete bit in stage 2.
+
+``rl_ready_vec`` is a combinational function of range-lock flops alone: valid,
+not sequenced, not aborting, programmed, prefetch complete and an empty
+dependency row.
+
+``rl_ap_rsp_stale`` is the granted slot's stale mask. A window grant for a
+commit marks the slot APPLYING and ORs the overlapping MUs of its mask into the
+stale mask of every other valid slot with the same chunk whose prefetch is
+complete.
+
+Shadow map
+~~~~~~~~~~
+
+The arrays have one row per index and four 32-bit lanes, lane ``k`` in bits
+``32k+31:32k``. Every read port returns data on ``*_data_valid`` exactly one
+cycle after its request is accepted, and the requester must take it. The
+new-PPA read port is shared by the journal writer and the apply engine through
+``sm_jw_new_rd_ready`` and ``sm_ap_new_rd_ready``. The old-PPA read port and the
+two slot-row-table read ports (``sm_jw_rows``, ``sm_ap_rows``, valid the cycle
+after ``*_rows_rd_valid``) have one user each and are always ready. The
+tracker's new-PPA write also sets the entry state to programming, and
+``pt_sm_cpl_*`` sets it to programmed or failed. ``sm_pt_lookup_state`` returns
+the state of ``pt_sm_lookup_tag`` one cycle after ``pt_sm_lookup_valid``.
+Freeing a row sets its four entries free and pushes it on the free list;
+freeing a row that is already free raises ``sm_err_dfree`` and is otherwise
+ignored. After reset the free list hands out rows 0 to 511 from a counter
+before it uses the FIFO.
+
+Program tracker
+~~~~~~~~~~~~~~~
+
+For each job the tracker issues one program per MU, in MU order, one per
+cycle: it takes a grant PPA, writes it to lane ``offset mod 4`` of the group's
+row and sends the program request with tag ``row * 4 + lane`` in the same
+cycle. A completion is looked up by tag in the shadow map. A completion whose
+entry is not programming is dropped and reported on ``pt_err_tag``. When the
+last program of a slot has passed, ``pt_rl_done`` pulses. The retire queue and
+abort ports (``pt_retire_*``, ``pt_rollback_vec``, ``cs_pt_*``, ``jw_pt_*``) carry
+the failure path.
+
+Commit sequencer and journal writer
+-----------------------------------
+
+The commit sequencer picks a slot from ``rl_ready_vec`` when the apply backlog
+is below 16 and the ring has room, assigns the next sequence number and the
+tail offset, pulses ``cs_rl_seq`` and passes a record descriptor to the journal
+writer (``cs_jw_*``). ``cs_jw_aux`` is header bits 63:32, the first LPN of a
+COMMIT. The backlog counts records sequenced and not yet applied; it falls on
+``ap_applied_valid``. ``cr_init`` starts a fresh journal at ``cr_head_off`` and
+``cr_head_seq``.
+
+The journal writer builds each record (header, payload rows read from the
+shadow map with lanes outside the command set to ``0xFFFFFFFF``, CRC beat),
+writes it in bursts that never cross a 4 KiB boundary or the ring end, and
+keeps several records in flight. On the OKAY response of a record's last
+burst it pulses ``jw_rl_durable``, pushes a completion into its own 64-entry
+completion queue and pushes the record into the apply queue (``jw_ap_*``,
+always accepted because of the backlog limit). After the first error response
+no later record becomes durable and ``jw_fatal`` is set.
+
+Apply engine
+~~~~~~~~~~~~
+
+The apply queue holds 16 durable records in sequence order. The head record
+asks the range lock for a window entry. Once granted, the engine reads the
+slot's rows, its new-PPA and old-PPA rows, resolves stale MUs through the
+forwarding history or a re-read, and writes one strobed L2P burst. Up to eight
+applies are in flight. At each write response, in order, it releases the old
+PPAs that were mapped (reason overwritten, with the record's sequence
+number), frees the rows, pulses ``ap_slot_free``, unlocks the window and pulses
+``ap_applied_valid`` with the applied pointer (offset and sequence number of
+the next record). ``cr_apply_pause`` stops new window requests at a record
+boundary, and ``ap_paused`` reports that no apply is in flight while paused.
+
+L2P reader
+~~~~~~~~~~
+
+Prefetch jobs arrive with the allocation broadcast and host reads on
+``in_rd_*``. Each asks the range lock for a read lock of its class, and after
+the grant reads the touched groups of its chunk in one burst. The read lock
+index is the request tag. A prefetch writes each beat to the old-PPA row of
+its group and unlocks after the last row is written. A host read stores its
+beats in a per-lock buffer, unlocks at the last data beat and posts its
+completion beats in one contiguous run through the completion arbiter.
+
+Memory port
+~~~~~~~~~~~
+
+Read requesters present ``*_ar_*`` with a 4-bit request tag and must already
+hold buffer space for the whole burst, because ``axi_rready`` is always high.
+The port takes a free AXI ID from the pool of 16, issues AR and routes every R
+beat back to its requester with the tag. The journal writer writes with AXI ID
+0 and the apply engine with AXI ID 1. AW is arbitrated between them, W follows
+AW order, and each B is routed by ID. At most 16 writes are outstanding. A
+write response with an error raises ``ax_wr_err``.
