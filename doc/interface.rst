@@ -1,0 +1,572 @@
+Bzura-AWC interface specification
+=================================
+
+Bzura-AWC is the atomic write controller of one LBA shard of an NVMe SSD's
+flash translation layer. It turns each write descriptor into flash programs,
+records the finished command in a persistent journal, and only then changes
+the L2P table in DRAM, so a reader or a power cut sees all of a command's new
+mappings or none of them. Host data never passes through the block. It moves
+32-bit PPAs and 32-bit shard-local mapping-unit numbers (LPNs) only. One
+mapping unit (MU) is 4 KiB.
+
+This document specifies everything that can be seen at the block's ports and
+registers. A testbench can be written from it alone.
+
+Conventions
+-----------
+
+The block has one clock, ``clk`` (425 MHz target), and one active-low
+asynchronous reset, ``rst_n``, which must be deasserted synchronously to
+``clk``. ``power_fail_n`` is the only asynchronous input.
+
+Every stream is a valid/ready interface. A transfer happens on a rising edge
+of ``clk`` where both valid and ready are high. Once the block raises a valid,
+it keeps it and the payload stable until the transfer. The block never makes a
+ready depend on its own valids, and the environment may wait for the block's
+valid before raising its ready.
+
+Sizes used below are the specification's limits:
+
+=============================  =========
+Limit                          Value
+=============================  =========
+Slots (atomic writes in flight) 64
+MUs per command                1 to 32
+Shadow entries                 2,048 (512 rows of 4)
+Read locks                     8
+Apply window entries           8
+Apply backlog                  16 records
+Retire queue                   8 PPAs
+GC request queue               4
+Journal ring                   256 KiB, 16,384 beats of 16 bytes
+AXI reads outstanding          16
+AXI writes outstanding         16
+=============================  =========
+
+Ranges and chunks
+-----------------
+
+The FTL interleaves its four shards at 128 KiB, so every command of this
+instance lies inside one aligned chunk of 32 MUs. A command names its first
+LPN and a count. Its chunk is ``lpn[31:5]`` and its mask has bit ``m`` set for
+every MU offset ``m`` from ``lpn[4:0]`` to ``lpn[4:0] + count - 1``. Two commands
+overlap when they have the same chunk and their masks intersect.
+
+A group is the four MUs ``4g`` to ``4g+3`` of a chunk, which share one 128-bit
+beat of the L2P table. A command touches the groups ``g0 = lpn[4:2]`` to
+``g1 = (lpn[4:0] + count - 1) >> 2``.
+
+Ports
+-----
+
+Descriptor input
+~~~~~~~~~~~~~~~~
+
+================  =====  =====  ==================================================
+Signal            Dir    Bits   Meaning
+================  =====  =====  ==================================================
+``desc_valid``    in     1      descriptor valid
+``desc_ready``    out    1      descriptor accepted
+``desc_opcode``   in     1      0 write, 1 read
+``desc_tag``      in     16     host tag, returned in the completion
+``desc_lpn``      in     32     first LPN
+``desc_count``    in     6      number of MUs
+================  =====  =====  ==================================================
+
+A descriptor whose count is 0 or above 32, or whose range crosses its chunk
+(``lpn[4:0] + count > 32``), is refused. It takes no slot and gets one
+completion with status INVALID. ``desc_ready`` is low while CTRL.INTAKE_EN is
+0, while the block is fatal, after a power failure has been taken, and in
+reset. Descriptors are taken in order. A write waits at the intake for a free
+slot, and descriptors behind it wait too.
+
+The host tag is opaque to the block. Tags of commands in flight need not be
+unique.
+
+Completion output
+~~~~~~~~~~~~~~~~~
+
+================  =====  =====  ==================================================
+Signal            Dir    Bits   Meaning
+================  =====  =====  ==================================================
+``cpl_valid``     out    1      completion beat valid
+``cpl_ready``     in     1      completion beat taken
+``cpl_tag``       out    16     host tag
+``cpl_opcode``    out    1      opcode of the command
+``cpl_status``    out    3      0 OK, 1 INVALID, 2 READ_ERROR, 3 PROGRAM_FAIL
+``cpl_ppas``      out    128    read: four PPAs, lane ``k`` in bits ``32k+31:32k``
+``cpl_mask``      out    4      read: lanes inside the read's range
+``cpl_last``      out    1      last beat of the completion
+================  =====  =====  ==================================================
+
+A write completion and an INVALID completion are one beat with ``cpl_last``
+high, ``cpl_mask`` 0 and ``cpl_ppas`` 0. A write completes with OK once its
+journal record is durable (the write response of the record's last burst has
+returned OKAY). A write that is aborted after repeated program failures
+completes with PROGRAM_FAIL.
+
+A read completion has one beat for each group the read touches, in group
+order, and the beats of one read are never interleaved with other
+completions. Lane ``k`` of the beat for group ``g`` holds the L2P entry of MU
+``4g+k`` and ``cpl_mask`` bit ``k`` tells whether that MU is inside the read's
+range. Lanes outside the range carry whatever the L2P beat held. A beat's
+status is READ_ERROR if the AXI read of that beat or of an earlier beat of the
+same read returned an error response, so the last beat carries the status of
+the whole read. The PPAs of a READ_ERROR beat are undefined.
+
+Completions of different commands may come in any order, except that the
+completions of two overlapping writes come in submission order.
+
+PPA grant
+~~~~~~~~~
+
+================  =====  =====  ==================================================
+``grant_valid``   in     1      a free PPA is offered
+``grant_ready``   out    1      the PPA is taken
+``grant_ppa``     in     32     the PPA; 0xFFFFFFFF must never be granted
+================  =====  =====  ==================================================
+
+The block takes one PPA for every MU it programs, including reissues. A taken
+PPA is from then on the block's, until it appears on the release port or is
+mapped in the L2P table.
+
+Program request and completion
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=====================  =====  =====  ============================================
+``prog_req_valid``     out    1      program request valid
+``prog_req_ready``     in     1      taken by the flash sequencer
+``prog_req_ppa``       out    32     PPA to program
+``prog_req_lpn``       out    32     LPN of the MU
+``prog_req_htag``      out    16     host tag of the command
+``prog_req_offset``    out    5      MU offset in the chunk (``lpn[4:0]``)
+``prog_req_tag``       out    11     program tag
+``prog_cpl_valid``     in     1      program completion valid
+``prog_cpl_ready``     out    1      completion taken
+``prog_cpl_tag``       in     11     program tag of the request
+``prog_cpl_ppa``       in     32     PPA of the request
+``prog_cpl_status``    in     1      0 pass, 1 fail
+=====================  =====  =====  ============================================
+
+Each MU of a write is programmed once, plus once per failed attempt. Requests
+of one command are issued in MU order, at most one per cycle. The program tag
+is unique among outstanding programs and is reused only after its completion.
+Completions may come in any order. A completion whose tag is not outstanding
+is logged (UNKNOWN_PROG_TAG) and dropped. The completion's PPA must be the
+request's PPA.
+
+A failed program retires its PPA (the PPA is released with reason RETIRED
+once a RELEASE record naming it is durable), takes a new PPA and is reissued
+with the same tag. When a command's failures exceed RETRY_LIMIT it is aborted:
+it issues nothing more, waits for all its outstanding programs, releases all
+its PPAs with reason ROLLED_BACK once its RELEASE record is durable, and
+completes with PROGRAM_FAIL. Its L2P entries never change. While failed PPAs
+wait in a full retire queue, ``prog_cpl_ready`` may stay low.
+
+Release output
+~~~~~~~~~~~~~~
+
+================  =====  =====  ==================================================
+``rel_valid``     out    1      a PPA is released
+``rel_ready``     in     1      taken
+``rel_ppa``       out    32     the PPA
+``rel_reason``    out    3      0 OVERWRITTEN, 1 RETIRED, 2 ROLLED_BACK,
+                                3 GC_SOURCE, 4 GC_DROPPED
+``rel_seq``       out    64     sequence number of the journal record that
+                                released it
+================  =====  =====  ==================================================
+
+An applied COMMIT record releases, in increasing MU order, the PPA that each
+of its MUs mapped before, unless that entry was unmapped. Releases follow
+record order.
+
+The consumer of this port must keep two rules. A released PPA is no longer
+mapped, but a NAND read translated before the release may still target it,
+so the PPA's block must not be erased or reprogrammed while such reads are
+pending. A released PPA must also not be erased or granted again until the
+checkpointed head (HEAD_SEQ) has passed ``rel_seq``. Replay starts from the
+checkpointed head and releases every PPA of the records after it a second
+time. Until the head passes the record, the block can therefore still hand the
+PPA back to the allocator, and a PPA reused earlier would then be released
+while it holds live data.
+
+GC port
+~~~~~~~
+
+=====================  =====  =====  ============================================
+``gc_req_valid``       in     1      conditional remap request
+``gc_req_ready``       out    1      taken
+``gc_req_tag``         in     8      GC tag
+``gc_req_lpn``         in     32     LPN to move
+``gc_req_src_ppa``     in     32     PPA the LPN is expected to map to
+``gc_req_dst_ppa``     in     32     already programmed destination PPA
+``gc_rsp_valid``       out    1      response valid
+``gc_rsp_ready``       in     1      taken
+``gc_rsp_tag``         out    8      GC tag
+``gc_rsp_result``      out    2      0 LANDED, 1 DROPPED, 2 ERROR
+=====================  =====  =====  ============================================
+
+A GC request is journaled as a GC record and applied in sequence order with
+the commits. It lands only if the L2P entry still holds the source PPA. It
+then maps the destination and releases the source (GC_SOURCE). Otherwise it
+is dropped and the destination is released (GC_DROPPED). A request with equal
+source and destination, or with either PPA 0xFFFFFFFF, is answered ERROR and
+logged without a journal record.
+
+Power and status
+~~~~~~~~~~~~~~~~
+
+==================  =====  =====  ================================================
+``power_fail_n``    in     1      board comparator, asynchronous, low = failing
+``quiesce_done``    out    1      quiesce finished, sticky until reset
+``irq``             out    1      level interrupt, OR of enabled IRQ_STATUS bits
+==================  =====  =====  ================================================
+
+APB4 slave
+~~~~~~~~~~
+
+``psel``, ``penable``, ``pwrite``, ``paddr[11:0]``, ``pwdata[31:0]``,
+``pstrb[3:0]``, ``pprot[2:0]`` in, and ``pready``, ``prdata[31:0]``,
+``pslverr`` out. Transfers complete with no wait state. ``pready`` is low only
+in reset. ``pprot`` is ignored.
+
+AXI4 master
+~~~~~~~~~~~
+
+One AXI4 master with 128-bit data and 40-bit addresses carries every access to
+the L2P table and the journal. The signals are the usual AXI4 ones with the
+``axi_`` prefix (``axi_awid`` to ``axi_awprot``, ``axi_wdata``, ``axi_wstrb``,
+``axi_wlast``, ``axi_bid``, ``axi_bresp``, ``axi_arid`` to ``axi_arprot``,
+``axi_rid``, ``axi_rdata``, ``axi_rresp``, ``axi_rlast`` and the valids and
+readies). IDs are 4 bits. There are no region, QoS or user signals.
+
+=======================  ===================================================
+Property                 Value
+=======================  ===================================================
+Burst type and size      INCR, 16 bytes a beat
+AxCACHE, AxPROT, AxLOCK  0011, 000, 0
+Read IDs                 any of 16, reused only after RLAST
+Write IDs                0 for journal writes, 1 for L2P writes
+Outstanding              at most 16 reads and 16 writes
+Bursts                   never cross a 4 KiB boundary
+``axi_rready``           high whenever the block is out of reset
+``axi_bready``           high whenever the block is out of reset
+=======================  ===================================================
+
+Responses on one write ID return in order, as AXI requires. Read data of
+different IDs may interleave. An error response on any write (journal or L2P)
+is fatal: the block logs AXI_WRITE_ERROR, sets STATUS.FATAL and IRQ bit 0,
+closes the intake, and waits for reset. An error response on a read of a host
+read gives that read a READ_ERROR completion.
+
+The AXI interconnect and the DRAM controller must be reset together with the
+block, because responses to transactions issued before a reset cannot be
+matched afterwards.
+
+Memory layout
+-------------
+
+L2P table
+~~~~~~~~~
+
+The entry of LPN ``L`` is a 32-bit little-endian PPA at
+``L2P_BASE + 4 * L``. The value 0xFFFFFFFF means unmapped. L2P_BASE is 4 KiB
+aligned. Chunk ``c`` occupies the 128 bytes at ``L2P_BASE + 128 * c``, and every
+L2P access of a command is one burst over its touched groups, so it never
+crosses 4 KiB. A COMMIT writes with byte strobes covering only its own MUs.
+The table must be initialized by firmware before intake is enabled.
+
+Journal ring
+~~~~~~~~~~~~
+
+The journal is a ring of 16,384 beats of 16 bytes at JNL_BASE in the
+persistent buffer. JNL_BASE is 4 KiB aligned. A ring offset is a beat index,
+and beat ``o`` is at ``JNL_BASE + 16 * o``. Records are whole beats and follow
+one another with no gap. A record that reaches the end of the ring continues
+at offset 0. Journal bursts are at most 16 beats and never cross a 4 KiB
+boundary.
+
+Every record carries a 64-bit sequence number. Records are written in
+sequence order, and the sequence numbers of the records in the ring increase
+by one from the head to the tail. A record becomes durable when the write
+response of its last burst returns OKAY and every earlier record is durable.
+After the first error response no later record becomes durable.
+
+Record format
+~~~~~~~~~~~~~
+
+The first beat is the header.
+
+=========  ===========  ===================================================
+Bits       Field        Meaning
+=========  ===========  ===================================================
+7:0        magic        0xA7
+9:8        type         1 COMMIT, 2 GC, 3 RELEASE
+11:10      flags        bit 10 set on the power-fail summary
+23:12      length       beats in the record, header and CRC beat included
+29:24      count        COMMIT: number of MUs, 1 to 32; otherwise 0
+31:30      reserved     0
+63:32      aux          COMMIT: first LPN; GC: LPN; RELEASE: section counts
+127:64     sequence     sequence number of the record
+=========  ===========  ===================================================
+
+In a RELEASE header the aux word holds the number of retired PPAs in bits
+35:32, of rolled-back PPAs in bits 47:36 and of GC-dropped PPAs in bits 51:48.
+Bits 63:52 are 0.
+
+The payload follows the header.
+
+=========  ======================  ===========================================
+Type       Length                  Payload
+=========  ======================  ===========================================
+COMMIT     2 + groups touched      one beat per touched group, in group order;
+                                   lane ``k`` is the new PPA of MU ``4g+k``,
+                                   0xFFFFFFFF for MUs outside the command
+GC         3                       [31:0] source PPA, [63:32] destination PPA,
+                                   [71:64] GC tag, other bits 0
+RELEASE    2 + payload beats       sections retired, rolled back and GC
+                                   dropped, in that order, each in whole
+                                   beats of four PPAs, unused lanes 0xFFFFFFFF
+=========  ======================  ===========================================
+
+The last beat holds in bits 31:0 the CRC-32C of every earlier beat of the
+record, and 0 in bits 127:32. The CRC is the Castagnoli CRC (reflected
+polynomial 0x82F63B78, initial value 0xFFFFFFFF, final XOR 0xFFFFFFFF) over
+the record's bytes in address order. Byte 0 of a beat is bits 7:0.
+
+Ring space
+~~~~~~~~~~
+
+The head is the checkpointed head in HEAD_OFF and HEAD_SEQ. The used part of
+the ring is ``(TAIL_OFF - HEAD_OFF) mod 16384`` beats. A record of ``L`` beats
+may start only if ``used + L + 517 < 16384``. The 517 beats are the summary
+reserve, the largest power-fail summary: ``2 + 8 * 64`` beats of rolled-back
+rows plus 2 beats for the retire queue and 1 for the GC queue. Only the
+power-fail summary may use the reserve, and it too never reaches the head.
+While no record can start for lack of space, the sequencer waits, counts the
+stall in CNT_RING_STALLS and raises IRQ bit 5. Firmware frees space by moving
+the head.
+
+Command lifecycle
+-----------------
+
+A write takes a slot and one shadow row for every group it touches, programs
+every MU, and is then sequenced: it gets the next sequence number and its
+COMMIT record is written. When the record is durable the completion is
+posted, and the record is applied to the L2P table in sequence order.
+
+==============  ==========================================================
+State           Entered when
+==============  ==========================================================
+PENDING         the descriptor is accepted
+ABORTING        failures exceeded RETRY_LIMIT
+READY           every program passed, the old entries are prefetched, and
+                no older overlapping write is still unsequenced
+SEQUENCED       its sequence number is assigned and its record started
+DURABLE         its record is durable; the completion is posted
+APPLYING        its L2P write is in flight
+free            its L2P write response returned
+==============  ==========================================================
+
+At most 16 records are sequenced and not yet applied (the apply backlog). At
+most 8 applies are in flight.
+
+Ordering and conflicts
+----------------------
+
+==================================================  =================================================
+Requests that meet                                  Outcome
+==================================================  =================================================
+Two overlapping writes                              sequenced, completed and applied in submission
+                                                    order, whatever order their programs finish in
+Two non-overlapping writes                          the order of sequence numbers is free
+Read against a PENDING, ABORTING, READY or          the read proceeds and sees the old mapping
+SEQUENCED overlapping write
+Read against a DURABLE or APPLYING overlapping      the read waits until the L2P write has returned
+write                                               and sees the new mapping
+Read against several overlapping writes             the read sees the L2P state after a prefix of
+                                                    the durable records in sequence order, which
+                                                    contains every write completed before the read
+                                                    was accepted
+Prefetch of a write against an apply of an          the prefetch waits for the apply's write
+overlapping record                                  response and then reads the new entries
+Apply against a prefetch in flight                  the apply waits until the prefetched entries
+                                                    are stored; the later write then releases the
+                                                    entries that the apply wrote, not the old ones
+Apply of a waiting record against new reads         new overlapping reads wait behind it
+Two overlapping applies                             one at a time, in sequence order
+GC against a PENDING or SEQUENCED commit            the order of their records decides; a commit
+                                                    applied after a landed GC releases the GC
+                                                    destination
+GC against a DURABLE or APPLYING commit             the GC record is later, so it is dropped if the
+                                                    commit changed the entry
+Two GC remaps of one LPN                            applied in sequence order; the second lands
+                                                    only if its source is still mapped
+Out-of-order program completions                    counted per command; order has no effect
+Full journal ring                                   records wait for space; descriptors keep being
+                                                    taken until slots run out
+Full slot table or shadow rows                      the intake holds ``desc_ready`` low
+==================================================  =================================================
+
+A released PPA of one record is never released again by a later record of
+the same run, and every PPA taken from the grant port is, at every moment,
+either being programmed, held by a command in flight, mapped in the L2P table,
+or released, exactly once.
+
+Checkpoints
+-----------
+
+Firmware keeps a copy of the L2P table and a checkpointed head (HEAD_OFF,
+HEAD_SEQ) such that the copy holds exactly the effect of every record before
+the head. The applied pointer (APPLIED_OFF, APPLIED_SEQ) names the next record
+to apply, and it advances in order at each apply's write response.
+
+The usual checkpoint is incremental. Firmware reads the journal records from
+the old head up to the applied pointer, applies each COMMIT and landed GC
+record to its copy in sequence order, and then writes the applied pointer as
+the new head. Applies continue meanwhile. A full copy of the table can be
+taken instead by setting CTRL.APPLY_PAUSE, which stops new L2P applies at a
+record boundary (STATUS.APPLY_PAUSED is set once none is in flight), copying
+the table, writing the applied pointer as the head and clearing the bit.
+While the bit is set, commits stop once the backlog is full and overlapping
+reads wait.
+
+Replay from a head taken either way applies each record once. Applying a
+record twice leaves the same L2P table.
+
+Power loss
+----------
+
+``power_fail_n`` passes a two-flop synchronizer and must stay low for DEBOUNCE
+cycles (default 32) before the power failure is taken. A shorter low is
+counted in CNT_GLITCHES and ignored. A taken power failure is sticky until
+reset. The block then freezes its intake, reads, GC and program issue,
+finishes every sequenced record, applies the durable backlog, writes a
+power-fail summary RELEASE record that rolls back every command that is not
+durable, and raises ``quiesce_done``, all within 4,096 cycles of
+``power_fail_n`` falling. A taken power failure overrides APPLY_PAUSE, and
+firmware must then discard any unfinished table copy and keep its previous
+checkpoint and head.
+
+Replay
+------
+
+After reset, firmware restores the L2P table of its checkpoint, writes the
+base addresses, HEAD_OFF and HEAD_SEQ, and sets CTRL.REPLAY_START. The block
+walks the ring from the head and checks each record's magic, type, length,
+sequence number and CRC. It stops at the first record that fails a check,
+which is the normal end of the journal. It applies every good record (COMMIT
+and GC records to the table, RELEASE records to the release port) and reports
+the stop point in REPLAY_STOP_OFF and REPLAY_STOP_SEQ. Before it reports
+completion it overwrites the ring from the stop point up to the head with
+zero beats, so that no record of an earlier lap beyond a torn record can be
+taken for a valid one by a later replay. Intake stays closed until the head
+leaves room for the full summary reserve.
+
+A fresh journal is started with CTRL.INIT instead, which sets the tail and the
+durable and applied pointers to HEAD_OFF and HEAD_SEQ without reading the
+ring. The ring must then hold no valid record at HEAD_OFF.
+
+Reset
+-----
+
+While ``rst_n`` is low every valid and ready output is low, ``pready`` is low,
+and no port accepts a transfer. Reset clears every slot, lock, queue, counter
+and register to its reset value. The state after reset does not depend on the
+traffic that was in flight. The first transfer offered in the first cycle
+after ``rst_n`` rises is handled normally, but the intake stays closed until
+CTRL.INIT or a replay has run and CTRL.INTAKE_EN is set.
+
+Registers
+---------
+
+The registers are 32 bits wide on the APB4 port. Unmapped addresses, reads of
+write-only registers and writes to read-only registers complete with
+PSLVERR, and such a read returns 0. PSTRB selects the bytes written. A 64-bit
+value is read as LO then HI. Reading LO captures HI in a holding register,
+which the HI read returns, so the pair is consistent.
+
+===========  ==================  ======  ======================================================
+Offset       Name                Access  Fields (reset value)
+===========  ==================  ======  ======================================================
+0x000        ID                  RO      0xB2A70001
+0x004        CTRL                RW      [0] INTAKE_EN (0), [1] APPLY_PAUSE (0); pulses that
+                                         read 0: [8] INIT, [9] REPLAY_START, [10] CLEAR_COUNTERS
+0x008        STATUS              RO      [0] INTAKE_OPEN, [1] APPLY_PAUSED, [2] PF_TAKEN,
+                                         [3] QUIESCE_DONE, [4] FATAL, [5] REPLAY_BUSY,
+                                         [6] REPLAY_DONE, [11:8] REPLAY_STOP reason,
+                                         [22:16] SLOTS_USED, [28:24] BACKLOG
+0x00C        RETRY_LIMIT         RW      [3:0] (3)
+0x010        DEBOUNCE            RW      [7:0] (32); writing 0 is refused with PSLVERR
+0x014        L2P_BASE_LO         RW      [31:12] address bits 31:12 (0); [11:0] read 0
+0x018        L2P_BASE_HI         RW      [7:0] address bits 39:32 (0)
+0x01C        JNL_BASE_LO         RW      [31:12] address bits 31:12 (0); [11:0] read 0
+0x020        JNL_BASE_HI         RW      [7:0] address bits 39:32 (0)
+0x024        HEAD_OFF            RW      [13:0] checkpointed head offset (0)
+0x028        HEAD_SEQ_LO         RW      sequence number at the head, bits 31:0 (0)
+0x02C        HEAD_SEQ_HI         RW      bits 63:32 (0)
+0x030        TAIL_OFF            RO      [13:0] offset of the next record
+0x034        NEXT_SEQ_LO         RO      next sequence number to assign
+0x038        NEXT_SEQ_HI         RO
+0x03C        DURABLE_OFF         RO      [13:0] offset just past the last durable record
+0x040        DURABLE_SEQ_LO      RO      sequence number of the last durable record
+0x044        DURABLE_SEQ_HI      RO
+0x048        APPLIED_OFF         RO      [13:0] offset of the next record to apply
+0x04C        APPLIED_SEQ_LO      RO      sequence number of the next record to apply
+0x050        APPLIED_SEQ_HI      RO
+0x054        REPLAY_STOP_OFF     RO      [13:0]
+0x058        REPLAY_STOP_SEQ_LO  RO
+0x05C        REPLAY_STOP_SEQ_HI  RO
+0x060        IRQ_STATUS          W1C     [0] FATAL, [1] ERRLOG, [2] ERRLOG_OVERFLOW,
+                                         [3] QUIESCE_DONE, [4] REPLAY_DONE, [5] RING_STALL
+0x064        IRQ_ENABLE          RW      same bits (0)
+0x068        ERRLOG_STATUS       RO      [4:0] entries held, [8] OVERFLOW
+0x06C        ERRLOG_HEAD0        RO      oldest entry: [7:0] code, [15:8] slot (0xFF if none),
+                                         [31:16] host tag; 0 when empty
+0x070        ERRLOG_HEAD1        RO      oldest entry: detail
+0x074        ERRLOG_POP          WO      [0] pop the oldest entry, [1] clear OVERFLOW
+0x078        OUTSTANDING         RO      [4:0] AXI reads, [12:8] AXI writes outstanding
+0x07C        ROWS_FREE           RO      [9:0] free shadow rows (512)
+0x080        CNT_WRITES          RO      write descriptors accepted
+0x084        CNT_READS           RO      read descriptors accepted
+0x088        CNT_INVALID         RO      descriptors refused as invalid
+0x08C        CNT_COMMITS         RO      COMMIT records made durable
+0x090        CNT_GC_LANDED       RO      GC remaps landed
+0x094        CNT_GC_DROPPED      RO      GC remaps dropped
+0x098        CNT_PROG_FAILS      RO      failed program completions
+0x09C        CNT_RETIRED         RO      PPAs retired
+0x0A0        CNT_ABORTS          RO      commands aborted
+0x0A4        CNT_ROLLED_BACK     RO      PPAs released as rolled back
+0x0A8        CNT_STALE_FWD       RO      stale MUs resolved from the forwarding history
+0x0AC        CNT_STALE_REREAD    RO      stale re-read bursts
+0x0B0        CNT_RING_STALLS     RO      records that waited for ring space
+0x0B4        CNT_GLITCHES        RO      power_fail_n lows shorter than DEBOUNCE
+0x0B8        CNT_REPLAYED        RO      records applied by replay
+===========  ==================  ======  ======================================================
+
+STATUS.INTAKE_OPEN is INTAKE_EN and not FATAL and not PF_TAKEN. The counters
+are 32 bits, wrap, and clear on CTRL.CLEAR_COUNTERS. FATAL is set by any AXI
+write error response and stays until reset. IRQ_STATUS bits are set by their
+event and cleared by writing 1. ``irq`` is high while any bit is set in both
+IRQ_STATUS and IRQ_ENABLE.
+
+Error log
+~~~~~~~~~
+
+The error log is a FIFO of 16 entries. Software reads the oldest entry in
+ERRLOG_HEAD0 and ERRLOG_HEAD1 and removes it with ERRLOG_POP. Each new entry
+sets IRQ bit 1. When the log is full a new entry is dropped, and
+ERRLOG_STATUS.OVERFLOW and IRQ bit 2 are set. Errors of one cycle are logged
+in increasing code order.
+
+====  ===================  ==========================================
+Code  Name                 Tag and detail
+====  ===================  ==========================================
+1     INVALID_DESC         host tag of the descriptor
+2     UNKNOWN_PROG_TAG     detail: program tag
+3     ROW_DOUBLE_FREE      detail: row index
+4     AXI_WRITE_ERROR      detail: AXI ID
+5     AXI_READ_ERROR       host tag of the read
+6     REPLAY_STOP          detail: reason in [3:0], offset in [29:16]
+7     GC_ERROR             detail: GC tag
+====  ===================  ==========================================
