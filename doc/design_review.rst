@@ -1,0 +1,153 @@
+Design review
+=============
+
+The architecture was reviewed before design work started, by reviewers who
+had only the requirements and the plan. They worked concrete cases through
+it and reported faults they could show. A second review of the plan later
+added the cases R-1 to R-6. Each row gives the failing case, its severity, the
+fix now in the design or the reason for none, and the test or run that covers
+it. A test named here is a top-level test of ``dv/tb`` unless another folder is
+given. A row whose feature is not built yet says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - Two writes to one LPN. The younger's prefetch lock ended at its last
+       AXI beat, before the old PPAs were stored, so an apply granted in
+       between did not mark it stale and the old PPA was released twice.
+     - data corruption
+     - A prefetch lock is held until its last old-PPA row is written. That
+       unlock is "prefetch complete", the event that the stale rule uses.
+     - ``prefetch_vs_apply``; range-lock unit test; range-lock pipeline model
+   * - DR-2
+     - A dependency column cleared outside the compare pipeline was missed by
+       the row being written in stage 2, so the younger write never became
+       ready and two writes could wait on each other.
+     - hang
+     - Every out-of-pipeline slot event (sequenced, durable, freed) is applied
+       to the stage-2 decision of the same cycle.
+     - ``intake_vs_sequence``; range-lock unit test; range-lock pipeline model
+   * - DR-3
+     - A read of a durable range queued behind many applies waited for all of
+       them.
+     - read latency
+     - "Being applied" spans durability to the L2P write response, because
+       the completion is posted at durability. The backlog limit of 16
+       records bounds the wait. Prefetches wait only for held windows.
+     - ``read_vs_write_states``
+   * - DR-4
+     - Per-entry shadow storage needed more RAM port cycles than exist at the
+       32-entry rate, and prefetch beats would stall RREADY.
+     - target missed
+     - Rows of four entries aligned to L2P beats, one slot-table word per
+       slot, entry state in flops, and buffer space reserved before every AR.
+     - ``rate_32``; AXI checker (RREADY always high)
+   * - DR-5
+     - A released PPA can still be the target of a NAND read translated
+       before the release.
+     - data corruption outside the block
+     - No design change. The release port's contract forbids erasing the
+       block while such reads are pending.
+     - specification (Release output); not testable at the ports
+   * - DR-6
+     - With the ring filled to a 514-beat reserve and 64 full slots the
+       summary did not fit, so it stalled or overwrote the head.
+     - hang or data corruption
+     - The reserve is computed from the localparams (517 beats at full size)
+       and asserted in the commit sequencer.
+     - ``ring_reserve``; commit-sequencer checker. The power-fail part is not
+       built yet.
+   * - DR-7
+     - The summary copied journaled retire entries and aborting slots again
+       and missed the destinations of accepted GC requests.
+     - data corruption
+     - Entries are marked journaled when their record is sequenced. The
+       summary takes only unjournaled ones and the GC destinations.
+     - not built yet (power loss, failure and GC features)
+   * - DR-8
+     - An abort released PPAs whose programs were still outstanding, and a
+       reused tag could pass a new command's program.
+     - data corruption
+     - The ABORTING state keeps tags until every outstanding program has
+       completed, and only then writes the rollback record.
+     - not built yet (failure feature)
+   * - DR-9
+     - Overlapping applies each waited for a DRAM round trip and a re-read,
+       which missed the rate and the quiesce bound.
+     - target missed
+     - A forwarding history of the last eight applies supplies stale old
+       PPAs. Quiesce applies plain writes.
+     - ``same_range_stream``; ``rate_32``
+   * - DR-10
+     - A head taken from the durable tail skipped unapplied records, and a
+       table copy taken during applies held a record after the head.
+     - data corruption
+     - The applied pointer advances in order at each write response, and
+       APPLY_PAUSE holds applies at a record boundary.
+     - ``checkpoint_pointer``
+   * - DR-11
+     - With 64 slots at one command per 64 cycles, a slot may live only 4,096
+       cycles.
+     - target at risk
+     - The rate runs use program latencies of 200 to 2,000 cycles and report
+       the backlog.
+     - ``rate_1``
+   * - DR-12
+     - A journal write error advanced the durable tail. A reset with AXI
+       transactions outstanding left responses with reused IDs.
+     - data corruption
+     - An error response makes nothing durable and is fatal. The interconnect
+       and flash back end are reset with the block.
+     - ``journal_write_error``; ``reset_mid_traffic``
+   * - R-1
+     - Replay from an old head releases a PPA a second time after the back
+       end has already granted it again for live data.
+     - data corruption
+     - The release port carries the record's sequence number, and the
+       consumer must not erase or re-grant a released PPA until the
+       checkpointed head has passed that record.
+     - specification (Release output); the replay test with PPA reuse is not
+       built yet
+   * - R-2
+     - A record torn at a cut is followed by a complete record of the same
+       lap. After a later replay writes a shorter record and power fails
+       again, the old record beyond it passes every check.
+     - data corruption
+     - Replay overwrites the ring from the stop point to the head with zero
+       beats before it reports completion.
+     - not built yet (replay feature)
+   * - R-3
+     - Full-table checkpoints cannot keep pace with the 256 KiB ring at the
+       32-entry rate.
+     - target missed
+     - Checkpoints are incremental: firmware applies the records between the
+       old head and the applied pointer to its copy and moves the head while
+       applies continue. APPLY_PAUSE remains for full copies.
+     - specification (Checkpoints); ``checkpoint_pointer``
+   * - R-4
+     - A record after one that got a write error was acknowledged, and replay
+       later stopped before it.
+     - data corruption
+     - The journal writer latches the first write error. No later record
+       becomes durable, completes or is applied.
+     - ``journal_write_error``
+   * - R-5
+     - A power failure while APPLY_PAUSE is set left the backlog unapplied, so
+       quiesce_done never rose.
+     - hang
+     - A taken power failure overrides APPLY_PAUSE.
+     - not built yet (power-loss feature)
+   * - R-6
+     - After a power failure with the ring at the reserve, intake reopened
+       before the head moved, so the next summary had no room.
+     - hang or data corruption
+     - Intake stays closed until the head leaves room for the full summary
+       reserve.
+     - not built yet (replay feature)
