@@ -1,4 +1,4 @@
-// apply (interface stub)
+// L2P apply engine
 
 module bza_apply (
     clk,
@@ -83,22 +83,18 @@ module bza_apply (
     ap_cnt_reread
 );
 
-`include "bza_params.vh"
-`include "bza_defs.vh"
+  `include "bza_params.vh"
+  `include "bza_defs.vh"
 
   input wire clk;
   input wire rst_n;
   input wire jw_ap_valid;
-  input wire [1:0] jw_ap_type;
   input wire [BZA_SLOT_W-1:0] jw_ap_slot;
   input wire [BZA_LPN_W-1:0] jw_ap_lpn;
   input wire [BZA_COUNT_W-1:0] jw_ap_count;
   input wire [BZA_CHUNK_MUS-1:0] jw_ap_mask;
   input wire [BZA_SEQ_W-1:0] jw_ap_seq;
   input wire [BZA_RING_OFF_W-1:0] jw_ap_end_off;
-  input wire [BZA_PPA_W-1:0] jw_ap_gc_src;
-  input wire [BZA_PPA_W-1:0] jw_ap_gc_dst;
-  input wire [BZA_GC_TAG_W-1:0] jw_ap_gc_tag;
   output wire ap_rl_valid;
   input wire rl_ap_ready;
   output wire ap_rl_unlock;
@@ -117,11 +113,9 @@ module bza_apply (
   output wire ap_sm_new_rd_valid;
   input wire sm_ap_new_rd_ready;
   output wire [BZA_ROW_W-1:0] ap_sm_new_rd_row;
-  input wire sm_ap_new_rd_data_valid;
   input wire [BZA_ROW_BITS-1:0] sm_ap_new_rd_data;
   output wire ap_sm_old_rd_valid;
   output wire [BZA_ROW_W-1:0] ap_sm_old_rd_row;
-  input wire sm_ap_old_rd_data_valid;
   input wire [BZA_ROW_BITS-1:0] sm_ap_old_rd_data;
   output wire ap_row_free_valid;
   output wire [BZA_ROW_W-1:0] ap_row_free_row;
@@ -145,14 +139,12 @@ module bza_apply (
   input wire [BZA_AXI_DATA_W-1:0] ax_ap_r_data;
   input wire [1:0] ax_ap_r_resp;
   input wire ax_ap_r_last;
-  input wire [BZA_RTAG_W-1:0] ax_ap_r_rtag;
   output wire ap_rel_valid;
   input wire ra_ap_rel_ready;
   output wire [BZA_PPA_W-1:0] ap_rel_ppa;
   output wire [2:0] ap_rel_reason;
   output wire [BZA_SEQ_W-1:0] ap_rel_seq;
   output wire ap_gc_rsp_valid;
-  input wire gc_rsp_ready;
   output wire [BZA_GC_TAG_W-1:0] ap_gc_rsp_tag;
   output wire [1:0] ap_gc_rsp_result;
   output wire ap_slot_free_valid;
@@ -162,51 +154,429 @@ module bza_apply (
   output wire [BZA_RING_OFF_W-1:0] ap_applied_off;
   input wire [BZA_AXI_ADDR_W-1:0] cr_l2p_base;
   input wire cr_apply_pause;
-  input wire pw_freeze;
   output wire ap_paused;
   output wire ap_cnt_fwd;
   output wire ap_cnt_reread;
 
-  assign ap_rl_valid = 1'b0;
-  assign ap_rl_unlock = 1'b0;
+  // GC records and freeze writes are not built yet, and the checker reads the rest.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [1:0] jw_ap_type;
+  input wire [BZA_PPA_W-1:0] jw_ap_gc_src;
+  input wire [BZA_PPA_W-1:0] jw_ap_gc_dst;
+  input wire [BZA_GC_TAG_W-1:0] jw_ap_gc_tag;
+  input wire sm_ap_new_rd_data_valid;
+  input wire sm_ap_old_rd_data_valid;
+  input wire [BZA_RTAG_W-1:0] ax_ap_r_rtag;
+  input wire gc_rsp_ready;
+  input wire pw_freeze;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  localparam [1:0] PORT_IDLE = 2'd0;
+  localparam [1:0] PORT_LOCK = 2'd1;
+  localparam [1:0] PORT_UNLOCK = 2'd2;
+
+  localparam integer RECORD_W = BZA_SLOT_W + BZA_LPN_W + BZA_COUNT_W + BZA_CHUNK_MUS + BZA_SEQ_W + BZA_RING_OFF_W;
+  localparam integer GRANT_W = RECORD_W + BZA_WIN_W + BZA_CHUNK_MUS;
+  localparam integer GRANT_DEPTH = 2;
+  localparam integer CQ_W = BZA_WIN_W + BZA_SLOT_W + BZA_SEQ_W + BZA_RING_OFF_W + 2 * BZA_GROUP_W + BZA_CHUNK_MUS + BZA_ROWLIST_W;
+  localparam integer QUEUE_MASK_LSB = BZA_SEQ_W + BZA_RING_OFF_W;
+  localparam integer QUEUE_LPN_LSB = QUEUE_MASK_LSB + BZA_CHUNK_MUS + BZA_COUNT_W;
+  localparam integer QUEUE_SLOT_LSB = QUEUE_LPN_LSB + BZA_LPN_W;
+  localparam integer QUEUE_CNT_W = 5;
+  localparam integer GRANT_CNT_W = 2;
+  localparam integer CQ_CNT_W = 4;
+  localparam integer INFLIGHT_W = 4;
+  localparam integer OLD_ADDR_W = BZA_WIN_W + BZA_GROUP_W;
+
+  // Queue status read only by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [QUEUE_CNT_W-1:0] queue_count;
+  wire queue_in_ready;
+  wire [CQ_CNT_W-1:0] cq_count;
+  wire cq_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Apply queue
+  wire queue_valid;
+  wire queue_pop;
+  wire [RECORD_W-1:0] queue_data;
+  wire [BZA_SLOT_W-1:0] queue_slot;
+  wire [BZA_CHUNK_W-1:0] queue_chunk;
+  wire [BZA_CHUNK_MUS-1:0] queue_mask;
+
+  bza_fifo #(
+      .WIDTH(RECORD_W),
+      .DEPTH(BZA_APPLY_BACKLOG)
+  ) u_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(jw_ap_valid),
+      .in_ready(queue_in_ready),
+      .in_data({jw_ap_slot, jw_ap_lpn, jw_ap_count, jw_ap_mask, jw_ap_seq, jw_ap_end_off}),
+      .out_valid(queue_valid),
+      .out_ready(queue_pop),
+      .out_data(queue_data),
+      .count(queue_count)
+  );
+
+  assign queue_slot  = queue_data[QUEUE_SLOT_LSB+:BZA_SLOT_W];
+  assign queue_chunk = queue_data[QUEUE_LPN_LSB+BZA_MU_OFF_W+:BZA_CHUNK_W];
+  assign queue_mask  = queue_data[QUEUE_MASK_LSB+:BZA_CHUNK_MUS];
+
+  // Window requests and unlocks
+  reg [1:0] port_state;
+  reg lock_wait;
+  reg [INFLIGHT_W-1:0] inflight;
+
+  wire grant_valid;
+  wire grant_ready;
+  wire [GRANT_CNT_W-1:0] grant_count;
+  wire [GRANT_W-1:0] grant_data;
+  wire unlock_valid;
+  wire unlock_ready;
+  wire [BZA_WIN_W-1:0] unlock_win;
+  wire [BZA_SLOT_W-1:0] unlock_slot;
+  wire read_error;
+  wire write_error;
+  wire fatal = read_error || write_error;
+
+  wire lock_eligible = queue_valid && !cr_apply_pause && !lock_wait && !fatal
+      && (grant_count < GRANT_DEPTH[GRANT_CNT_W-1:0])
+      && (inflight < BZA_WINDOWS[INFLIGHT_W-1:0]);
+  wire lock_response = rl_ap_rsp_valid && lock_wait;
+  wire lock_granted = lock_response && rl_ap_rsp_grant;
+
+  assign queue_pop = lock_granted;
+  assign unlock_ready = (port_state == PORT_UNLOCK) && rl_ap_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_state <= PORT_IDLE;
+      lock_wait  <= 1'b0;
+    end else begin
+      case (port_state)
+        PORT_IDLE: begin
+          if (unlock_valid) begin
+            port_state <= PORT_UNLOCK;
+          end else if (lock_eligible) begin
+            port_state <= PORT_LOCK;
+          end
+        end
+        PORT_LOCK: begin
+          if (rl_ap_ready) begin
+            port_state <= PORT_IDLE;
+          end
+        end
+        PORT_UNLOCK: begin
+          if (rl_ap_ready) begin
+            port_state <= PORT_IDLE;
+          end
+        end
+        default: begin
+          port_state <= PORT_IDLE;
+        end
+      endcase
+      if ((port_state == PORT_LOCK) && rl_ap_ready) begin
+        lock_wait <= 1'b1;
+      end else if (lock_response) begin
+        lock_wait <= 1'b0;
+      end
+    end
+  end
+
+  // Request fields are registered when the request is raised, which keeps
+  // the queue head mux out of the range lock's first compare stage.
+  reg [BZA_SLOT_W-1:0] request_slot;
+  reg [BZA_CHUNK_W-1:0] request_chunk;
+  reg [BZA_CHUNK_MUS-1:0] request_mask;
+  reg [BZA_WIN_W-1:0] request_win;
+  always @(posedge clk) begin
+    if (port_state == PORT_IDLE) begin
+      if (unlock_valid) begin
+        request_slot  <= unlock_slot;
+        request_chunk <= {BZA_CHUNK_W{1'b0}};
+        request_mask  <= {BZA_CHUNK_MUS{1'b0}};
+        request_win   <= unlock_win;
+      end else begin
+        request_slot  <= queue_slot;
+        request_chunk <= queue_chunk;
+        request_mask  <= queue_mask;
+        request_win   <= {BZA_WIN_W{1'b0}};
+      end
+    end
+  end
+
+  assign ap_rl_valid = (port_state != PORT_IDLE);
+  assign ap_rl_unlock = (port_state == PORT_UNLOCK);
   assign ap_rl_gc = 1'b0;
-  assign ap_rl_slot = {BZA_SLOT_W{1'b0}};
-  assign ap_rl_chunk = {BZA_CHUNK_W{1'b0}};
-  assign ap_rl_mask = {BZA_CHUNK_MUS{1'b0}};
-  assign ap_rl_win = {BZA_WIN_W{1'b0}};
-  assign ap_sm_rows_rd_valid = 1'b0;
-  assign ap_sm_rows_rd_slot = {BZA_SLOT_W{1'b0}};
-  assign ap_sm_new_rd_valid = 1'b0;
-  assign ap_sm_new_rd_row = {BZA_ROW_W{1'b0}};
-  assign ap_sm_old_rd_valid = 1'b0;
-  assign ap_sm_old_rd_row = {BZA_ROW_W{1'b0}};
-  assign ap_row_free_valid = 1'b0;
-  assign ap_row_free_row = {BZA_ROW_W{1'b0}};
-  assign ap_aw_valid = 1'b0;
-  assign ap_aw_addr = {BZA_AXI_ADDR_W{1'b0}};
-  assign ap_aw_len = {BZA_AXI_LEN_W{1'b0}};
-  assign ap_w_valid = 1'b0;
-  assign ap_w_data = {BZA_AXI_DATA_W{1'b0}};
-  assign ap_w_strb = {BZA_AXI_STRB_W{1'b0}};
-  assign ap_w_last = 1'b0;
-  assign ap_ar_valid = 1'b0;
-  assign ap_ar_addr = {BZA_AXI_ADDR_W{1'b0}};
-  assign ap_ar_len = {BZA_AXI_LEN_W{1'b0}};
-  assign ap_ar_rtag = {BZA_RTAG_W{1'b0}};
-  assign ap_rel_valid = 1'b0;
-  assign ap_rel_ppa = {BZA_PPA_W{1'b0}};
-  assign ap_rel_reason = {3{1'b0}};
-  assign ap_rel_seq = {BZA_SEQ_W{1'b0}};
+  assign ap_rl_slot = request_slot;
+  assign ap_rl_chunk = request_chunk;
+  assign ap_rl_mask = request_mask;
+  assign ap_rl_win = request_win;
+
+  // Applies in flight
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inflight <= {INFLIGHT_W{1'b0}};
+    end else begin
+      inflight <= inflight + {{(INFLIGHT_W - 1) {1'b0}}, lock_granted}
+                - {{(INFLIGHT_W - 1) {1'b0}}, ap_applied_valid};
+    end
+  end
+
+  assign ap_paused = cr_apply_pause && (inflight == {INFLIGHT_W{1'b0}})
+      && (port_state != PORT_LOCK) && !lock_wait;
+
+  // Granted records
+  wire [BZA_SLOT_W-1:0] grant_slot;
+  wire [BZA_LPN_W-1:0] grant_lpn;
+  wire [BZA_COUNT_W-1:0] grant_count_mus;
+  wire [BZA_CHUNK_MUS-1:0] grant_mask;
+  wire [BZA_SEQ_W-1:0] grant_seq;
+  wire [BZA_RING_OFF_W-1:0] grant_end_off;
+  wire [BZA_WIN_W-1:0] grant_win;
+  wire [BZA_CHUNK_MUS-1:0] grant_stale;
+
+  // The lock rule keeps room in the grant queue, and the checker asserts it.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire grant_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bza_fifo #(
+      .WIDTH(GRANT_W),
+      .DEPTH(GRANT_DEPTH)
+  ) u_grant_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(lock_granted),
+      .in_ready(grant_in_ready),
+      .in_data({queue_data, rl_ap_rsp_win, rl_ap_rsp_stale}),
+      .out_valid(grant_valid),
+      .out_ready(grant_ready),
+      .out_data(grant_data),
+      .count(grant_count)
+  );
+
+  assign {grant_slot, grant_lpn, grant_count_mus, grant_mask, grant_seq, grant_end_off, grant_win, grant_stale} = grant_data;
+
+  // Issue path
+  wire hs_match_valid;
+  wire [BZA_CHUNK_W-1:0] hs_match_chunk;
+  wire [BZA_CHUNK_MUS-1:0] hs_hit;
+  wire hs_alloc_valid;
+  wire [BZA_CHUNK_W-1:0] hs_alloc_chunk;
+  wire [BZA_CHUNK_MUS-1:0] hs_alloc_mask;
+  wire hs_rd_valid;
+  wire [BZA_GROUP_W-1:0] hs_rd_group;
+  wire [BZA_ROW_BITS-1:0] hs_rd_data;
+  wire hs_wr_valid;
+  wire [BZA_GROUP_W-1:0] hs_wr_group;
+  wire [BZA_LANES-1:0] hs_wr_lanes;
+  wire [BZA_ROW_BITS-1:0] hs_wr_data;
+  wire old_wr_valid;
+  wire [OLD_ADDR_W-1:0] old_wr_addr;
+  wire [BZA_ROW_BITS-1:0] old_wr_data;
+  wire old_rd_valid;
+  wire [OLD_ADDR_W-1:0] old_rd_addr;
+  wire [BZA_ROW_BITS-1:0] old_rd_data;
+  wire cq_push;
+  wire [BZA_WIN_W-1:0] push_win;
+  wire [BZA_SLOT_W-1:0] push_slot;
+  wire [BZA_SEQ_W-1:0] push_seq;
+  wire [BZA_RING_OFF_W-1:0] push_end_off;
+  wire [BZA_GROUP_W-1:0] push_first_group;
+  wire [BZA_GROUP_W-1:0] push_last_group;
+  wire [BZA_CHUNK_MUS-1:0] push_mask;
+  wire [BZA_ROWLIST_W-1:0] push_rows;
+
+  bza_ap_issue u_issue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .gt_valid(grant_valid),
+      .gt_ready(grant_ready),
+      .gt_slot(grant_slot),
+      .gt_lpn(grant_lpn),
+      .gt_count(grant_count_mus),
+      .gt_mask(grant_mask),
+      .gt_seq(grant_seq),
+      .gt_end_off(grant_end_off),
+      .gt_win(grant_win),
+      .gt_stale(grant_stale),
+      .is_stop(fatal),
+      .is_read_error(read_error),
+      .ap_sm_rows_rd_valid(ap_sm_rows_rd_valid),
+      .ap_sm_rows_rd_slot(ap_sm_rows_rd_slot),
+      .sm_ap_rows(sm_ap_rows),
+      .ap_sm_new_rd_valid(ap_sm_new_rd_valid),
+      .sm_ap_new_rd_ready(sm_ap_new_rd_ready),
+      .ap_sm_new_rd_row(ap_sm_new_rd_row),
+      .sm_ap_new_rd_data(sm_ap_new_rd_data),
+      .ap_sm_old_rd_valid(ap_sm_old_rd_valid),
+      .ap_sm_old_rd_row(ap_sm_old_rd_row),
+      .sm_ap_old_rd_data(sm_ap_old_rd_data),
+      .hs_match_valid(hs_match_valid),
+      .hs_match_chunk(hs_match_chunk),
+      .hs_hit(hs_hit),
+      .hs_alloc_valid(hs_alloc_valid),
+      .hs_alloc_chunk(hs_alloc_chunk),
+      .hs_alloc_mask(hs_alloc_mask),
+      .hs_rd_valid(hs_rd_valid),
+      .hs_rd_group(hs_rd_group),
+      .hs_rd_data(hs_rd_data),
+      .hs_wr_valid(hs_wr_valid),
+      .hs_wr_group(hs_wr_group),
+      .hs_wr_lanes(hs_wr_lanes),
+      .hs_wr_data(hs_wr_data),
+      .is_old_wr_valid(old_wr_valid),
+      .is_old_wr_addr(old_wr_addr),
+      .is_old_wr_data(old_wr_data),
+      .is_cq_valid(cq_push),
+      .is_cq_win(push_win),
+      .is_cq_slot(push_slot),
+      .is_cq_seq(push_seq),
+      .is_cq_end_off(push_end_off),
+      .is_cq_first_group(push_first_group),
+      .is_cq_last_group(push_last_group),
+      .is_cq_mask(push_mask),
+      .is_cq_rows(push_rows),
+      .ap_aw_valid(ap_aw_valid),
+      .ax_ap_aw_ready(ax_ap_aw_ready),
+      .ap_aw_addr(ap_aw_addr),
+      .ap_aw_len(ap_aw_len),
+      .ap_w_valid(ap_w_valid),
+      .ax_ap_w_ready(ax_ap_w_ready),
+      .ap_w_data(ap_w_data),
+      .ap_w_strb(ap_w_strb),
+      .ap_w_last(ap_w_last),
+      .ap_ar_valid(ap_ar_valid),
+      .ax_ap_ar_ready(ax_ap_ar_ready),
+      .ap_ar_addr(ap_ar_addr),
+      .ap_ar_len(ap_ar_len),
+      .ap_ar_rtag(ap_ar_rtag),
+      .ax_ap_r_valid(ax_ap_r_valid),
+      .ax_ap_r_data(ax_ap_r_data),
+      .ax_ap_r_resp(ax_ap_r_resp),
+      .ax_ap_r_last(ax_ap_r_last),
+      .cr_l2p_base(cr_l2p_base),
+      .ap_cnt_fwd(ap_cnt_fwd),
+      .ap_cnt_reread(ap_cnt_reread)
+  );
+
+  // Forwarding history
+  bza_ap_history u_history (
+      .clk(clk),
+      .rst_n(rst_n),
+      .hs_match_valid(hs_match_valid),
+      .hs_match_chunk(hs_match_chunk),
+      .hs_hit(hs_hit),
+      .hs_alloc_valid(hs_alloc_valid),
+      .hs_alloc_chunk(hs_alloc_chunk),
+      .hs_alloc_mask(hs_alloc_mask),
+      .hs_rd_valid(hs_rd_valid),
+      .hs_rd_group(hs_rd_group),
+      .hs_rd_data(hs_rd_data),
+      .hs_wr_valid(hs_wr_valid),
+      .hs_wr_group(hs_wr_group),
+      .hs_wr_lanes(hs_wr_lanes),
+      .hs_wr_data(hs_wr_data)
+  );
+
+  // Resolved old PPAs by window and group
+  bza_ram_1r1w #(
+      .DEPTH(BZA_WINDOWS * BZA_GROUPS),
+      .WIDTH(BZA_ROW_BITS),
+      .LANES(1)
+  ) u_old_ram (
+      .clk(clk),
+      .wr_en(old_wr_valid),
+      .wr_addr(old_wr_addr),
+      .wr_lane_en(1'b1),
+      .wr_data(old_wr_data),
+      .rd_en(old_rd_valid),
+      .rd_addr(old_rd_addr),
+      .rd_data(old_rd_data)
+  );
+
+  // Completion queue in write order
+  wire cq_valid;
+  wire cq_ready;
+  wire [CQ_W-1:0] cq_data;
+  wire [BZA_WIN_W-1:0] cq_win;
+  wire [BZA_SLOT_W-1:0] cq_slot;
+  wire [BZA_SEQ_W-1:0] cq_seq;
+  wire [BZA_RING_OFF_W-1:0] cq_end_off;
+  wire [BZA_GROUP_W-1:0] cq_first_group;
+  wire [BZA_GROUP_W-1:0] cq_last_group;
+  wire [BZA_CHUNK_MUS-1:0] cq_mask;
+  wire [BZA_ROWLIST_W-1:0] cq_rows;
+
+  bza_fifo #(
+      .WIDTH(CQ_W),
+      .DEPTH(BZA_WINDOWS)
+  ) u_cq_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(cq_push),
+      .in_ready(cq_in_ready),
+      .in_data({
+        push_win,
+        push_slot,
+        push_seq,
+        push_end_off,
+        push_first_group,
+        push_last_group,
+        push_mask,
+        push_rows
+      }),
+      .out_valid(cq_valid),
+      .out_ready(cq_ready),
+      .out_data(cq_data),
+      .count(cq_count)
+  );
+
+  assign {cq_win, cq_slot, cq_seq, cq_end_off, cq_first_group, cq_last_group, cq_mask, cq_rows} = cq_data;
+
+  // Completion path
+  bza_ap_complete u_complete (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ax_ap_b_valid(ax_ap_b_valid),
+      .ax_ap_b_resp(ax_ap_b_resp),
+      .cq_valid(cq_valid),
+      .cq_ready(cq_ready),
+      .cq_win(cq_win),
+      .cq_slot(cq_slot),
+      .cq_seq(cq_seq),
+      .cq_end_off(cq_end_off),
+      .cq_first_group(cq_first_group),
+      .cq_last_group(cq_last_group),
+      .cq_mask(cq_mask),
+      .cq_rows(cq_rows),
+      .cp_old_rd_valid(old_rd_valid),
+      .cp_old_rd_addr(old_rd_addr),
+      .cp_old_rd_data(old_rd_data),
+      .ap_rel_valid(ap_rel_valid),
+      .ra_ap_rel_ready(ra_ap_rel_ready),
+      .ap_rel_ppa(ap_rel_ppa),
+      .ap_rel_reason(ap_rel_reason),
+      .ap_rel_seq(ap_rel_seq),
+      .ap_row_free_valid(ap_row_free_valid),
+      .ap_row_free_row(ap_row_free_row),
+      .ap_slot_free_valid(ap_slot_free_valid),
+      .ap_slot_free_slot(ap_slot_free_slot),
+      .cp_unlock_valid(unlock_valid),
+      .cp_unlock_ready(unlock_ready),
+      .cp_unlock_win(unlock_win),
+      .cp_unlock_slot(unlock_slot),
+      .ap_applied_valid(ap_applied_valid),
+      .ap_applied_seq(ap_applied_seq),
+      .ap_applied_off(ap_applied_off),
+      .cp_write_error(write_error)
+  );
+
+  // GC responses
   assign ap_gc_rsp_valid = 1'b0;
   assign ap_gc_rsp_tag = {BZA_GC_TAG_W{1'b0}};
-  assign ap_gc_rsp_result = {2{1'b0}};
-  assign ap_slot_free_valid = 1'b0;
-  assign ap_slot_free_slot = {BZA_SLOT_W{1'b0}};
-  assign ap_applied_valid = 1'b0;
-  assign ap_applied_seq = {BZA_SEQ_W{1'b0}};
-  assign ap_applied_off = {BZA_RING_OFF_W{1'b0}};
-  assign ap_paused = 1'b0;
-  assign ap_cnt_fwd = 1'b0;
-  assign ap_cnt_reread = 1'b0;
+  assign ap_gc_rsp_result = BZA_GC_LANDED;
 
 endmodule

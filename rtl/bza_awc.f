@@ -9,6 +9,9 @@ rtl/bza_prog_tracker.v
 rtl/bza_commit_seq.v
 rtl/bza_crc32c.v
 rtl/bza_journal_wr.v
+rtl/bza_ap_history.v
+rtl/bza_ap_issue.v
+rtl/bza_ap_complete.v
 rtl/bza_apply.v
 rtl/bza_l2p_read.v
 rtl/bza_axi_port.v

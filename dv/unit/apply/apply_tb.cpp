@@ -1,0 +1,708 @@
+// Apply engine unit testbench
+
+#include <algorithm>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vbza_apply.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr uint32_t kNone = 0xFFFFFFFFu;
+constexpr int kSlots = 64;
+constexpr int kRows = 512;
+constexpr int kWindows = 8;
+constexpr int kBacklog = 16;
+constexpr uint64_t kL2pBase = 0x8C00004000ull;
+
+struct Options {
+  std::string name;
+  uint32_t seed = 1;
+  int records = 300;
+  int chunks = 4;           // distinct chunks drawn from, 0 = a new chunk per record
+  int min_count = 1;
+  int max_count = 32;
+  int ready_percent = 75;   // AXI, release and shadow-map port readiness
+  int deny_percent = 10;    // spurious window denials
+  int latency = 100;        // DRAM latency in cycles
+  int error_at = -1;        // write response index that returns SLVERR
+  int pause_at = -1;        // record count at which APPLY_PAUSE is set
+  int reset_at = -1;        // cycle at which reset is pulsed
+  bool premapped = true;    // every LPN starts mapped
+  double max_cycles_per_record = 0.0;  // throughput target, 0 = not measured
+};
+
+struct Record {
+  uint64_t seq = 0;
+  uint32_t end_off = 0;
+  unsigned slot = 0;
+  uint32_t lpn = 0;
+  unsigned count = 0;
+  uint32_t mask = 0;
+  unsigned rows[8] = {};
+  uint32_t new_ppa[32] = {};
+  uint32_t stale = 0;
+  bool granted = false;
+  int window = -1;
+  std::vector<uint32_t> released;
+  std::vector<unsigned> freed_rows;
+  bool slot_freed = false;
+
+  uint32_t chunk() const { return lpn >> 5; }
+  unsigned first_group() const { return (lpn & 31) >> 2; }
+  unsigned last_group() const { return ((lpn & 31) + count - 1) >> 2; }
+};
+
+struct Window {
+  bool held = false;
+  uint32_t chunk = 0;
+  uint32_t mask = 0;
+  unsigned slot = 0;
+};
+
+struct Beat {
+  uint64_t due = 0;
+  bool last = false;
+  uint64_t addr = 0;
+};
+
+class Bench {
+ public:
+  Bench(const Options& opt, int argc, char** argv) : opt_(opt), rng_(opt.seed) {
+    ctx_ = std::make_unique<VerilatedContext>();
+    // Start every run from a random register state
+    const char* args[] = {"apply_tb", "+verilator+rand+reset+2"};
+    ctx_->commandArgs(2, args);
+    ctx_->commandArgsAdd(argc, const_cast<const char**>(argv));
+    ctx_->randSeed(static_cast<int>(opt.seed));
+    dut_ = std::make_unique<Vbza_apply>(ctx_.get());
+  }
+
+  int Run();
+
+ private:
+  bool Chance(int percent) { return static_cast<int>(rng_() % 100) < percent; }
+  unsigned Draw(unsigned n) { return static_cast<unsigned>(rng_() % n); }
+  void Fail(const char* what, uint64_t value = 0);
+  void ResetModels();
+  void Cycle();
+  void DriveInputs();
+  void SampleBeforeEdge();
+  void CreateRecord();
+  void Grant(Record& rec, int window);
+  void CheckApplied(Record& rec);
+  uint32_t Table(uint32_t lpn) const;
+  uint32_t Initial(uint32_t lpn) const { return opt_.premapped ? (0x70000000u | (lpn & 0xFFFFFFu)) : kNone; }
+
+  Options opt_;
+  std::mt19937 rng_;
+  std::unique_ptr<VerilatedContext> ctx_;
+  std::unique_ptr<Vbza_apply> dut_;
+
+  uint64_t cycle_ = 0;
+  int errors_ = 0;
+  bool in_reset_ = false;
+
+  // Reference L2P map in record order and the DRAM image
+  std::map<uint32_t, uint32_t> reference_;
+  std::map<uint32_t, uint32_t> dram_;
+
+  // Records pushed and not yet applied, oldest first
+  std::deque<Record> records_;
+  int created_ = 0;
+  int applied_ = 0;
+  uint64_t next_seq_ = 100;
+  uint32_t next_ppa_ = 0x00100000u;
+  uint32_t next_off_ = 0;
+  bool slot_busy_[kSlots] = {};
+  std::vector<unsigned> free_rows_;
+  uint32_t shadow_new_[kRows][4] = {};
+  uint32_t shadow_old_[kRows][4] = {};
+
+  // Range lock model
+  Window window_[kWindows];
+  bool lock_pending_ = false;
+  int lock_due_ = 0;
+  bool lock_grant_ = false;
+  int lock_window_ = 0;
+  uint32_t lock_stale_ = 0;
+
+  // Shadow-map read responses
+  bool rows_due_ = false;
+  unsigned rows_slot_ = 0;
+  bool new_due_ = false;
+  unsigned new_row_ = 0;
+  bool old_due_ = false;
+  unsigned old_row_ = 0;
+
+  // Memory model
+  std::deque<std::pair<uint64_t, unsigned>> aw_queue_;  // address, beats left
+  std::deque<uint64_t> b_due_;
+  std::deque<Beat> r_beats_;
+  uint64_t last_b_due_ = 0;
+  uint64_t last_r_due_ = 0;
+  int b_count_ = 0;
+  bool write_error_sent_ = false;
+  uint64_t error_seq_ = 0;
+
+  // Readies drawn for this cycle
+  bool rl_ready_ = false;
+  bool new_ready_ = false;
+  bool aw_ready_ = false;
+  bool w_ready_ = false;
+  bool ar_ready_ = false;
+  bool rel_ready_ = false;
+
+  // Measurements
+  uint64_t fwd_pulses_ = 0;
+  uint64_t reread_pulses_ = 0;
+  uint64_t first_applied_cycle_ = 0;
+  uint64_t last_applied_cycle_ = 0;
+  bool paused_seen_ = false;
+  uint64_t pause_cycles_ = 0;
+};
+
+void Bench::Fail(const char* what, uint64_t value) {
+  ++errors_;
+  if (errors_ <= 10) {
+    std::printf("  ERROR [%s seed %u cycle %llu] %s (0x%llx)\n", opt_.name.c_str(), opt_.seed,
+                static_cast<unsigned long long>(cycle_), what,
+                static_cast<unsigned long long>(value));
+  }
+}
+
+uint32_t Bench::Table(uint32_t lpn) const {
+  auto it = dram_.find(lpn);
+  return it == dram_.end() ? Initial(lpn) : it->second;
+}
+
+void Bench::ResetModels() {
+  records_.clear();
+  for (auto& s : slot_busy_) s = false;
+  free_rows_.clear();
+  for (unsigned r = 0; r < kRows; ++r) free_rows_.push_back(r);
+  std::shuffle(free_rows_.begin(), free_rows_.end(), rng_);
+  for (auto& w : window_) w = Window{};
+  lock_pending_ = false;
+  rows_due_ = new_due_ = old_due_ = false;
+  aw_queue_.clear();
+  b_due_.clear();
+  r_beats_.clear();
+  // Writes that reached DRAM before the reset stay, so the reference restarts from it
+  reference_ = dram_;
+}
+
+void Bench::CreateRecord() {
+  Record rec;
+  unsigned slot = Draw(kSlots);
+  while (slot_busy_[slot]) slot = (slot + 1) % kSlots;
+  slot_busy_[slot] = true;
+  rec.slot = slot;
+  rec.seq = next_seq_;
+  next_seq_ += 1 + Draw(3);  // RELEASE records take numbers without applying
+  rec.count = opt_.min_count + Draw(opt_.max_count - opt_.min_count + 1);
+  unsigned offset = Draw(33 - rec.count);
+  uint32_t chunk = opt_.chunks ? 0x1234 + Draw(opt_.chunks) : 0x40000 + created_;
+  rec.lpn = (chunk << 5) | offset;
+  rec.mask = (rec.count == 32) ? 0xFFFFFFFFu : (((1u << rec.count) - 1) << offset);
+  next_off_ = (next_off_ + 2 + rec.last_group() - rec.first_group() + 1) & 0x3FFF;
+  rec.end_off = next_off_;
+
+  // Rows, new PPAs and the prefetched old PPAs
+  for (unsigned g = rec.first_group(); g <= rec.last_group(); ++g) {
+    rec.rows[g] = free_rows_.back();
+    free_rows_.pop_back();
+    for (unsigned lane = 0; lane < 4; ++lane) {
+      unsigned mu = 4 * g + lane;
+      uint32_t lpn = (chunk << 5) | mu;
+      shadow_new_[rec.rows[g]][lane] = static_cast<uint32_t>(rng_());
+      shadow_old_[rec.rows[g]][lane] = static_cast<uint32_t>(rng_());
+      if (rec.mask >> mu & 1) {
+        rec.new_ppa[mu] = next_ppa_++;
+        shadow_new_[rec.rows[g]][lane] = rec.new_ppa[mu];
+        shadow_old_[rec.rows[g]][lane] = Table(lpn);
+      }
+    }
+  }
+
+  // MUs that a held window may still change are stale from the start
+  for (const auto& w : window_) {
+    if (w.held && w.chunk == rec.chunk()) rec.stale |= w.mask & rec.mask;
+  }
+  records_.push_back(rec);
+  ++created_;
+
+  dut_->jw_ap_valid = 1;
+  dut_->jw_ap_type = 1;
+  dut_->jw_ap_slot = rec.slot;
+  dut_->jw_ap_lpn = rec.lpn;
+  dut_->jw_ap_count = rec.count;
+  dut_->jw_ap_mask = rec.mask;
+  dut_->jw_ap_seq = rec.seq;
+  dut_->jw_ap_end_off = rec.end_off;
+}
+
+void Bench::Grant(Record& rec, int window) {
+  rec.granted = true;
+  rec.window = window;
+  window_[window] = Window{true, rec.chunk(), rec.mask, rec.slot};
+  // A grant makes the overlapping MUs of every later record stale
+  for (auto& other : records_) {
+    if (&other != &rec && !other.granted && other.chunk() == rec.chunk()) {
+      other.stale |= other.mask & rec.mask;
+    }
+  }
+}
+
+void Bench::CheckApplied(Record& rec) {
+  std::vector<uint32_t> expected;
+  for (unsigned mu = 0; mu < 32; ++mu) {
+    if (!(rec.mask >> mu & 1)) continue;
+    uint32_t lpn = (rec.chunk() << 5) | mu;
+    auto it = reference_.find(lpn);
+    uint32_t old = it == reference_.end() ? Initial(lpn) : it->second;
+    if (old != kNone) expected.push_back(old);
+    reference_[lpn] = rec.new_ppa[mu];
+  }
+  std::sort(expected.begin(), expected.end());
+  std::sort(rec.released.begin(), rec.released.end());
+  if (expected != rec.released) Fail("released PPAs differ from the model", rec.seq);
+  std::vector<unsigned> rows;
+  for (unsigned g = rec.first_group(); g <= rec.last_group(); ++g) rows.push_back(rec.rows[g]);
+  std::sort(rows.begin(), rows.end());
+  std::sort(rec.freed_rows.begin(), rec.freed_rows.end());
+  if (rows != rec.freed_rows) Fail("freed rows differ from the record's rows", rec.seq);
+  if (!rec.slot_freed) Fail("applied before the slot was freed", rec.seq);
+  for (unsigned r : rec.freed_rows) free_rows_.push_back(r);
+  slot_busy_[rec.slot] = false;
+}
+
+void Bench::DriveInputs() {
+  Vbza_apply& d = *dut_;
+  d.jw_ap_valid = 0;
+  d.rl_ap_rsp_valid = 0;
+  d.sm_ap_new_rd_data_valid = 0;
+  d.sm_ap_old_rd_data_valid = 0;
+  d.ax_ap_b_valid = 0;
+  d.ax_ap_b_resp = 0;
+  d.ax_ap_r_valid = 0;
+  d.ax_ap_r_last = 0;
+  d.ax_ap_r_resp = 0;
+  d.ax_ap_r_rtag = 0;
+
+  rl_ready_ = Chance(opt_.ready_percent);
+  new_ready_ = Chance(opt_.ready_percent);
+  aw_ready_ = Chance(opt_.ready_percent);
+  w_ready_ = Chance(opt_.ready_percent);
+  ar_ready_ = Chance(opt_.ready_percent);
+  rel_ready_ = Chance(opt_.ready_percent);
+  d.rl_ap_ready = rl_ready_;
+  d.sm_ap_new_rd_ready = new_ready_;
+  d.ax_ap_aw_ready = aw_ready_;
+  // The memory port takes W beats only behind an accepted AW
+  w_ready_ = w_ready_ && !aw_queue_.empty();
+  d.ax_ap_w_ready = w_ready_;
+  d.ax_ap_ar_ready = ar_ready_;
+  d.ra_ap_rel_ready = rel_ready_;
+  d.gc_rsp_ready = 1;
+  d.pw_freeze = 0;
+  d.cr_l2p_base = kL2pBase;
+  d.cr_apply_pause = (opt_.pause_at >= 0 && applied_ >= opt_.pause_at && pause_cycles_ < 400);
+
+  if (in_reset_) return;
+
+  // Durable records
+  int backlog = static_cast<int>(records_.size());
+  if (created_ < opt_.records && backlog < kBacklog && Chance(50)) CreateRecord();
+
+  // Window response two cycles after the handshake
+  if (lock_pending_ && --lock_due_ == 0) {
+    lock_pending_ = false;
+    d.rl_ap_rsp_valid = 1;
+    d.rl_ap_rsp_grant = lock_grant_;
+    d.rl_ap_rsp_win = lock_window_;
+    d.rl_ap_rsp_stale = lock_stale_;
+  }
+
+  // Shadow-map read data
+  if (rows_due_) {
+    rows_due_ = false;
+    for (auto& rec : records_) {
+      if (rec.slot == rows_slot_ && rec.granted) {
+        for (int w = 0; w < 3; ++w) d.sm_ap_rows[w] = 0;
+        for (unsigned g = 0; g < 8; ++g) {
+          for (unsigned b = 0; b < 9; ++b) {
+            if (rec.rows[g] >> b & 1) d.sm_ap_rows[(9 * g + b) / 32] |= 1u << ((9 * g + b) % 32);
+          }
+        }
+      }
+    }
+  }
+  if (new_due_) {
+    new_due_ = false;
+    d.sm_ap_new_rd_data_valid = 1;
+    for (int lane = 0; lane < 4; ++lane) d.sm_ap_new_rd_data[lane] = shadow_new_[new_row_][lane];
+  }
+  if (old_due_) {
+    old_due_ = false;
+    d.sm_ap_old_rd_data_valid = 1;
+    for (int lane = 0; lane < 4; ++lane) d.sm_ap_old_rd_data[lane] = shadow_old_[old_row_][lane];
+  }
+
+  // Write responses in order
+  if (!b_due_.empty() && b_due_.front() <= cycle_) {
+    b_due_.pop_front();
+    d.ax_ap_b_valid = 1;
+    d.ax_ap_b_resp = (b_count_ == opt_.error_at) ? 2 : 0;
+    if (b_count_ == opt_.error_at) write_error_sent_ = true;
+    ++b_count_;
+  }
+
+  // Read data, taken from DRAM when it returns
+  if (!r_beats_.empty() && r_beats_.front().due <= cycle_) {
+    Beat beat = r_beats_.front();
+    r_beats_.pop_front();
+    d.ax_ap_r_valid = 1;
+    d.ax_ap_r_last = beat.last;
+    uint32_t lpn = static_cast<uint32_t>((beat.addr - kL2pBase) / 4);
+    for (int lane = 0; lane < 4; ++lane) d.ax_ap_r_data[lane] = Table(lpn + lane);
+  }
+}
+
+void Bench::SampleBeforeEdge() {
+  Vbza_apply& d = *dut_;
+  if (in_reset_) {
+    if (cycle_ > 0 && (d.ap_rl_valid || d.ap_aw_valid || d.ap_w_valid || d.ap_ar_valid || d.ap_rel_valid ||
+        d.ap_sm_new_rd_valid || d.ap_applied_valid || d.ap_slot_free_valid ||
+        d.ap_row_free_valid || d.ap_sm_rows_rd_valid)) {
+      Fail("valid output asserted during reset");
+    }
+    return;
+  }
+
+  // Window port
+  if (d.ap_rl_valid && rl_ready_) {
+    if (d.ap_rl_unlock) {
+      unsigned w = d.ap_rl_win;
+      if (!window_[w].held) Fail("unlock of a window that is not held", w);
+      if (records_.empty() || records_.front().window != static_cast<int>(w)) {
+        Fail("unlock out of order", w);
+      }
+      window_[w].held = false;
+    } else {
+      if (lock_pending_) Fail("window request while one is pending");
+      if (paused_seen_ && d.cr_apply_pause) Fail("window request while paused");
+      Record* head = nullptr;
+      for (auto& rec : records_) {
+        if (!rec.granted) {
+          head = &rec;
+          break;
+        }
+      }
+      if (!head) {
+        Fail("window request with no record waiting");
+      } else {
+        if (d.ap_rl_slot != head->slot || d.ap_rl_chunk != head->chunk() ||
+            d.ap_rl_mask != head->mask) {
+          Fail("window request is not for the oldest waiting record", head->seq);
+        }
+        int free_window = -1;
+        bool overlap = false;
+        for (int w = 0; w < kWindows; ++w) {
+          if (!window_[w].held && free_window < 0) free_window = w;
+          if (window_[w].held && window_[w].chunk == head->chunk() && (window_[w].mask & head->mask)) {
+            overlap = true;
+          }
+        }
+        lock_pending_ = true;
+        lock_due_ = 2;
+        lock_grant_ = !overlap && free_window >= 0 && !Chance(opt_.deny_percent);
+        if (lock_grant_) {
+          // Rotate the window choice to exercise every index
+          for (int step = 0; step < kWindows; ++step) {
+            int w = (static_cast<int>(cycle_) + step) % kWindows;
+            if (!window_[w].held) {
+              free_window = w;
+              break;
+            }
+          }
+          lock_window_ = free_window;
+          Grant(*head, free_window);
+          lock_stale_ = head->stale;
+        } else {
+          lock_window_ = static_cast<int>(Draw(kWindows));
+          lock_stale_ = static_cast<uint32_t>(rng_());
+        }
+      }
+    }
+  }
+
+  // Shadow-map ports
+  if (d.ap_sm_rows_rd_valid) {
+    rows_due_ = true;
+    rows_slot_ = d.ap_sm_rows_rd_slot;
+  }
+  if (d.ap_sm_new_rd_valid && new_ready_) {
+    new_due_ = true;
+    new_row_ = d.ap_sm_new_rd_row;
+  }
+  if (d.ap_sm_old_rd_valid) {
+    old_due_ = true;
+    old_row_ = d.ap_sm_old_rd_row;
+  }
+
+  // AXI writes
+  if (d.ap_aw_valid && aw_ready_) aw_queue_.push_back({d.ap_aw_addr, d.ap_aw_len + 1u});
+  if (d.ap_w_valid && w_ready_) {
+    if (aw_queue_.empty()) {
+      Fail("W beat without an accepted AW");
+    } else {
+      auto& aw = aw_queue_.front();
+      uint32_t lpn = static_cast<uint32_t>((aw.first - kL2pBase) / 4);
+      for (int lane = 0; lane < 4; ++lane) {
+        unsigned strobe = (d.ap_w_strb >> (4 * lane)) & 0xF;
+        if (strobe == 0xF) {
+          dram_[lpn + lane] = d.ap_w_data[lane];
+        } else if (strobe != 0) {
+          Fail("partial lane strobe", d.ap_w_strb);
+        }
+      }
+      aw.first += 16;
+      --aw.second;
+      if ((aw.second == 0) != static_cast<bool>(d.ap_w_last)) Fail("W last misplaced");
+      if (aw.second == 0) {
+        aw_queue_.pop_front();
+        uint64_t due = std::max(cycle_ + opt_.latency, last_b_due_ + 1);
+        last_b_due_ = due;
+        b_due_.push_back(due);
+      }
+    }
+  }
+
+  // AXI re-reads
+  if (d.ap_ar_valid && ar_ready_) {
+    if (d.ap_ar_rtag != 0) Fail("unexpected read tag", d.ap_ar_rtag);
+    unsigned beats = d.ap_ar_len + 1u;
+    uint64_t due = std::max(cycle_ + opt_.latency, last_r_due_ + 1);
+    for (unsigned i = 0; i < beats; ++i) {
+      r_beats_.push_back(Beat{due + i, i + 1 == beats, d.ap_ar_addr + 16ull * i});
+    }
+    last_r_due_ = due + beats - 1;
+  }
+
+  // Completion outputs
+  if (d.ap_rel_valid && rel_ready_) {
+    if (records_.empty()) {
+      Fail("release with no record in flight");
+    } else {
+      if (d.ap_rel_seq != records_.front().seq) Fail("release carries the wrong sequence number");
+      if (d.ap_rel_reason != 0) Fail("release reason is not OVERWRITTEN", d.ap_rel_reason);
+      records_.front().released.push_back(d.ap_rel_ppa);
+    }
+  }
+  if (d.ap_row_free_valid && !records_.empty()) records_.front().freed_rows.push_back(d.ap_row_free_row);
+  if (d.ap_slot_free_valid && !records_.empty()) {
+    if (d.ap_slot_free_slot != records_.front().slot) Fail("slot free names the wrong slot");
+    records_.front().slot_freed = true;
+  }
+  if (d.ap_applied_valid) {
+    if (records_.empty()) {
+      Fail("applied pulse with no record");
+    } else {
+      Record& rec = records_.front();
+      if (opt_.error_at >= 0 && applied_ >= opt_.error_at) Fail("record applied after a write error", rec.seq);
+      if (d.ap_applied_seq != rec.seq + 1) Fail("applied sequence is not record + 1", rec.seq);
+      if (d.ap_applied_off != rec.end_off) Fail("applied offset is not the record end", rec.seq);
+      if (window_[rec.window].held) Fail("applied before the window was unlocked", rec.seq);
+      CheckApplied(rec);
+      records_.pop_front();
+      if (applied_ == 0) first_applied_cycle_ = cycle_;
+      last_applied_cycle_ = cycle_;
+      ++applied_;
+      if (applied_ % 100 == 0) std::printf("  %s: %d records applied at cycle %llu\n", opt_.name.c_str(), applied_, static_cast<unsigned long long>(cycle_));
+    }
+  }
+  if (d.ap_cnt_fwd) ++fwd_pulses_;
+  if (d.ap_cnt_reread) ++reread_pulses_;
+  if (d.ap_paused) {
+    paused_seen_ = true;
+    ++pause_cycles_;
+    if (!records_.empty() && records_.front().granted) Fail("paused with an apply in flight");
+  }
+  if (!d.cr_apply_pause) paused_seen_ = false;
+}
+
+void Bench::Cycle() {
+  DriveInputs();
+  dut_->eval();
+  SampleBeforeEdge();
+  ctx_->timeInc(1);
+  dut_->clk = 1;
+  dut_->eval();
+  ctx_->timeInc(1);
+  dut_->clk = 0;
+  dut_->eval();
+  ++cycle_;
+}
+
+int Bench::Run() {
+  std::printf("test %s (seed %u)\n", opt_.name.c_str(), opt_.seed);
+  dut_->clk = 0;
+  dut_->rst_n = 0;
+  in_reset_ = true;
+  ResetModels();
+  for (int i = 0; i < 5; ++i) Cycle();
+  dut_->rst_n = 1;
+  in_reset_ = false;
+
+  const uint64_t limit = 400000;
+  while (cycle_ < limit) {
+    if (opt_.reset_at >= 0 && cycle_ == static_cast<uint64_t>(opt_.reset_at)) {
+      std::printf("  %s: reset in mid-traffic at cycle %llu with %zu records pending\n",
+                  opt_.name.c_str(), static_cast<unsigned long long>(cycle_), records_.size());
+      dut_->rst_n = 0;
+      in_reset_ = true;
+      int lost = static_cast<int>(records_.size());
+      ResetModels();
+      applied_ += lost;  // records lost in the reset are not replayed here
+      for (int i = 0; i < 3; ++i) Cycle();
+      dut_->rst_n = 1;
+      in_reset_ = false;
+      // Push a record in the first cycle after reset
+      if (created_ < opt_.records) {
+        DriveInputs();
+        if (!dut_->jw_ap_valid) CreateRecord();
+        dut_->eval();
+        SampleBeforeEdge();
+        dut_->clk = 1;
+        dut_->eval();
+        dut_->clk = 0;
+        dut_->eval();
+        ++cycle_;
+      }
+    }
+    Cycle();
+    if (errors_ > 10) break;
+    if (write_error_sent_ && b_due_.empty() && r_beats_.empty() && cycle_ > last_b_due_ + 2000) break;
+    if (applied_ >= opt_.records && records_.empty()) break;
+  }
+
+  // Final DRAM image against the reference
+  if (!write_error_sent_) {
+    if (applied_ < opt_.records) Fail("records left unapplied (hang)", opt_.records - applied_);
+    for (const auto& entry : reference_) {
+      if (Table(entry.first) != entry.second) {
+        Fail("L2P entry differs from the model", entry.first);
+        break;
+      }
+    }
+  } else {
+    if (applied_ != opt_.error_at) Fail("records applied around the write error", applied_);
+  }
+  if (opt_.pause_at >= 0 && pause_cycles_ == 0) Fail("APPLY_PAUSE never reached paused");
+
+  std::printf("  %s: %d records, %llu cycles, %llu forwarded MUs, %llu re-reads\n",
+              opt_.name.c_str(), applied_, static_cast<unsigned long long>(cycle_),
+              static_cast<unsigned long long>(fwd_pulses_),
+              static_cast<unsigned long long>(reread_pulses_));
+  if (opt_.max_cycles_per_record > 0.0 && applied_ > 1) {
+    double rate = static_cast<double>(last_applied_cycle_ - first_applied_cycle_) / (applied_ - 1);
+    std::printf("  %s: %.1f cycles per record (target %.0f)\n", opt_.name.c_str(), rate,
+                opt_.max_cycles_per_record);
+    if (rate > opt_.max_cycles_per_record) Fail("throughput target missed");
+  }
+  dut_->final();
+  std::printf("%s %s\n", errors_ ? "FAIL" : "PASS", opt_.name.c_str());
+  return errors_;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  std::vector<Options> tests;
+  Options base;
+
+  Options random = base;
+  random.name = "random";
+  random.seed = 11;
+  random.latency = 40;
+  tests.push_back(random);
+
+  Options overlap = base;
+  overlap.name = "overlap";
+  overlap.seed = 12;
+  overlap.chunks = 1;
+  overlap.records = 400;
+  tests.push_back(overlap);
+
+  Options small = base;
+  small.name = "overlap_small";
+  small.seed = 13;
+  small.chunks = 2;
+  small.max_count = 4;
+  small.records = 400;
+  small.latency = 30;
+  small.premapped = false;
+  tests.push_back(small);
+
+  Options rate32 = base;
+  rate32.name = "rate_32";
+  rate32.seed = 14;
+  rate32.chunks = 0;
+  rate32.min_count = 32;
+  rate32.records = 200;
+  rate32.max_cycles_per_record = 160;
+  tests.push_back(rate32);
+
+  Options rate1 = base;
+  rate1.name = "rate_1";
+  rate1.seed = 15;
+  rate1.chunks = 0;
+  rate1.max_count = 1;
+  rate1.records = 300;
+  rate1.max_cycles_per_record = 64;
+  tests.push_back(rate1);
+
+  Options pause = base;
+  pause.name = "pause";
+  pause.seed = 16;
+  pause.pause_at = 50;
+  pause.records = 150;
+  tests.push_back(pause);
+
+  Options error = base;
+  error.name = "write_error";
+  error.seed = 17;
+  error.error_at = 37;
+  error.records = 120;
+  tests.push_back(error);
+
+  Options reset = base;
+  reset.name = "reset";
+  reset.seed = 18;
+  reset.reset_at = 6000;
+  reset.records = 200;
+  tests.push_back(reset);
+
+  std::string only;
+  for (int i = 1; i < argc; ++i) {
+    if (argv[i][0] != '+') only = argv[i];
+  }
+  int failures = 0;
+  for (const auto& t : tests) {
+    if (!only.empty() && only != t.name) continue;
+    Bench bench(t, argc, argv);
+    if (bench.Run()) ++failures;
+  }
+  std::printf("%s: %d test(s) failed\n", failures ? "FAIL" : "PASS", failures);
+  return failures ? 1 : 0;
+}

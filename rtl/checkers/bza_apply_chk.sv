@@ -1,0 +1,258 @@
+// Apply engine checker
+
+module bza_apply_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic jw_ap_valid,
+    input logic [1:0] jw_ap_type,
+    input logic [63:0] jw_ap_seq,
+    input logic ap_rl_valid,
+    input logic rl_ap_ready,
+    input logic ap_rl_unlock,
+    input logic ap_rl_gc,
+    input logic [5:0] ap_rl_slot,
+    input logic [26:0] ap_rl_chunk,
+    input logic [31:0] ap_rl_mask,
+    input logic [2:0] ap_rl_win,
+    input logic rl_ap_rsp_valid,
+    input logic [2:0] rl_ap_rsp_win,
+    input logic ap_sm_new_rd_valid,
+    input logic sm_ap_new_rd_ready,
+    input logic [8:0] ap_sm_new_rd_row,
+    input logic sm_ap_new_rd_data_valid,
+    input logic ap_sm_old_rd_valid,
+    input logic sm_ap_old_rd_data_valid,
+    input logic ap_aw_valid,
+    input logic ax_ap_aw_ready,
+    input logic [39:0] ap_aw_addr,
+    input logic [7:0] ap_aw_len,
+    input logic ap_w_valid,
+    input logic ax_ap_w_ready,
+    input logic [127:0] ap_w_data,
+    input logic [15:0] ap_w_strb,
+    input logic ap_w_last,
+    input logic ax_ap_b_valid,
+    input logic ap_ar_valid,
+    input logic ax_ap_ar_ready,
+    input logic [39:0] ap_ar_addr,
+    input logic [7:0] ap_ar_len,
+    input logic [3:0] ap_ar_rtag,
+    input logic ax_ap_r_valid,
+    input logic ap_rel_valid,
+    input logic ra_ap_rel_ready,
+    input logic [31:0] ap_rel_ppa,
+    input logic [2:0] ap_rel_reason,
+    input logic [63:0] ap_rel_seq,
+    input logic ap_gc_rsp_valid,
+    input logic ap_row_free_valid,
+    input logic ap_slot_free_valid,
+    input logic ap_applied_valid,
+    input logic [63:0] ap_applied_seq,
+    input logic ap_paused,
+    input logic queue_in_ready,
+    input logic grant_in_ready,
+    input logic cq_in_ready,
+    input logic cq_push,
+    input logic lock_granted,
+    input logic lock_wait,
+    input logic w_in_ready,
+    input logic w_push,
+    input logic rwait,
+    input logic [3:0] cq_count,
+    input logic [3:0] ok_count
+);
+
+  localparam logic [31:0] PPA_NONE = 32'hFFFF_FFFF;
+  localparam logic [1:0] REC_COMMIT = 2'd1;
+  localparam int WINDOWS = 8;
+  localparam int SEQ_TRACK = 32;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Handshake stability
+  a_rl_stable :
+  assert property (ap_rl_valid && !rl_ap_ready |=> ap_rl_valid && $stable(
+      {ap_rl_unlock, ap_rl_gc, ap_rl_slot, ap_rl_chunk, ap_rl_mask, ap_rl_win}
+  ));
+  a_new_rd_stable :
+  assert property (ap_sm_new_rd_valid && !sm_ap_new_rd_ready |=> ap_sm_new_rd_valid && $stable(
+      ap_sm_new_rd_row
+  ));
+  a_aw_stable :
+  assert property (ap_aw_valid && !ax_ap_aw_ready |=> ap_aw_valid && $stable(
+      {ap_aw_addr, ap_aw_len}
+  ));
+  a_w_stable :
+  assert property (ap_w_valid && !ax_ap_w_ready |=> ap_w_valid && $stable(
+      {ap_w_data, ap_w_strb, ap_w_last}
+  ));
+  a_ar_stable :
+  assert property (ap_ar_valid && !ax_ap_ar_ready |=> ap_ar_valid && $stable(
+      {ap_ar_addr, ap_ar_len, ap_ar_rtag}
+  ));
+  a_rel_stable :
+  assert property (ap_rel_valid && !ra_ap_rel_ready |=> ap_rel_valid && $stable(
+      {ap_rel_ppa, ap_rel_reason, ap_rel_seq}
+  ));
+
+  // Read data returns one cycle after the request
+  a_new_data_timing :
+  assert property (ap_sm_new_rd_valid && sm_ap_new_rd_ready |=> sm_ap_new_rd_data_valid);
+  a_old_data_timing :
+  assert property (ap_sm_old_rd_valid |=> sm_ap_old_rd_data_valid);
+
+  // Queue overflow
+  a_queue_no_overflow :
+  assert property (jw_ap_valid |-> queue_in_ready);
+  a_grant_no_overflow :
+  assert property (lock_granted |-> grant_in_ready);
+  a_cq_no_overflow :
+  assert property (cq_push |-> cq_in_ready);
+  a_w_no_overflow :
+  assert property (w_push |-> w_in_ready);
+
+  // GC records are not built yet
+  a_commit_only :
+  assert property (jw_ap_valid |-> jw_ap_type == REC_COMMIT);
+  a_no_gc_request :
+  assert property (ap_rl_valid |-> !ap_rl_gc);
+  a_no_gc_response :
+  assert property (!ap_gc_rsp_valid);
+
+  // Releases
+  a_release_mapped :
+  assert property (ap_rel_valid |-> ap_rel_ppa != PPA_NONE);
+  a_release_reason :
+  assert property (ap_rel_valid |-> ap_rel_reason == 3'd0);
+
+  // Responses only when expected
+  a_lock_response_expected :
+  assert property (rl_ap_rsp_valid |-> lock_wait);
+  a_read_data_expected :
+  assert property (ax_ap_r_valid |-> rwait);
+  a_write_response_expected :
+  assert property (ax_ap_b_valid |-> cq_count > ok_count);
+
+  // Paused means no lock request
+  a_paused_quiet :
+  assert property (ap_paused |-> !(ap_rl_valid && !ap_rl_unlock));
+
+  // Completion steps never overlap
+  a_completion_steps :
+  assert property (!(ap_row_free_valid && ap_slot_free_valid)
+      && !(ap_slot_free_valid && ap_applied_valid));
+
+  // Window index bookkeeping
+  logic [WINDOWS-1:0] window_busy;
+  logic [3:0] window_count;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_busy <= '0;
+    end else begin
+      if (lock_granted) begin
+        window_busy[rl_ap_rsp_win] <= 1'b1;
+      end
+      if (ap_rl_valid && rl_ap_ready && ap_rl_unlock) begin
+        window_busy[ap_rl_win] <= 1'b0;
+      end
+    end
+  end
+  assign window_count = 4'($countones(window_busy));
+
+  a_grant_free_window :
+  assert property (lock_granted |-> !window_busy[rl_ap_rsp_win]);
+  a_unlock_held_window :
+  assert property (ap_rl_valid && ap_rl_unlock |-> window_busy[ap_rl_win]);
+  a_inflight_limit :
+  assert property (window_count <= 4'(WINDOWS));
+
+  // In-order completion against the record order
+  logic [63:0] seq_track[SEQ_TRACK];
+  logic [ 4:0] seq_head;
+  logic [ 4:0] seq_tail;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_head <= '0;
+      seq_tail <= '0;
+    end else begin
+      if (jw_ap_valid) begin
+        seq_track[seq_tail] <= jw_ap_seq;
+        seq_tail <= seq_tail + 1'b1;
+      end
+      if (ap_applied_valid) begin
+        seq_head <= seq_head + 1'b1;
+      end
+    end
+  end
+
+  a_applied_in_order :
+  assert property (ap_applied_valid |-> seq_head != seq_tail
+      && ap_applied_seq == seq_track[seq_head] + 64'd1);
+  a_release_current_record :
+  assert property (ap_rel_valid |-> seq_head != seq_tail && ap_rel_seq == seq_track[seq_head]);
+
+endmodule
+
+bind bza_apply bza_apply_chk u_apply_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .jw_ap_valid(jw_ap_valid),
+    .jw_ap_type(jw_ap_type),
+    .jw_ap_seq(jw_ap_seq),
+    .ap_rl_valid(ap_rl_valid),
+    .rl_ap_ready(rl_ap_ready),
+    .ap_rl_unlock(ap_rl_unlock),
+    .ap_rl_gc(ap_rl_gc),
+    .ap_rl_slot(ap_rl_slot),
+    .ap_rl_chunk(ap_rl_chunk),
+    .ap_rl_mask(ap_rl_mask),
+    .ap_rl_win(ap_rl_win),
+    .rl_ap_rsp_valid(rl_ap_rsp_valid),
+    .rl_ap_rsp_win(rl_ap_rsp_win),
+    .ap_sm_new_rd_valid(ap_sm_new_rd_valid),
+    .sm_ap_new_rd_ready(sm_ap_new_rd_ready),
+    .ap_sm_new_rd_row(ap_sm_new_rd_row),
+    .sm_ap_new_rd_data_valid(sm_ap_new_rd_data_valid),
+    .ap_sm_old_rd_valid(ap_sm_old_rd_valid),
+    .sm_ap_old_rd_data_valid(sm_ap_old_rd_data_valid),
+    .ap_aw_valid(ap_aw_valid),
+    .ax_ap_aw_ready(ax_ap_aw_ready),
+    .ap_aw_addr(ap_aw_addr),
+    .ap_aw_len(ap_aw_len),
+    .ap_w_valid(ap_w_valid),
+    .ax_ap_w_ready(ax_ap_w_ready),
+    .ap_w_data(ap_w_data),
+    .ap_w_strb(ap_w_strb),
+    .ap_w_last(ap_w_last),
+    .ax_ap_b_valid(ax_ap_b_valid),
+    .ap_ar_valid(ap_ar_valid),
+    .ax_ap_ar_ready(ax_ap_ar_ready),
+    .ap_ar_addr(ap_ar_addr),
+    .ap_ar_len(ap_ar_len),
+    .ap_ar_rtag(ap_ar_rtag),
+    .ax_ap_r_valid(ax_ap_r_valid),
+    .ap_rel_valid(ap_rel_valid),
+    .ra_ap_rel_ready(ra_ap_rel_ready),
+    .ap_rel_ppa(ap_rel_ppa),
+    .ap_rel_reason(ap_rel_reason),
+    .ap_rel_seq(ap_rel_seq),
+    .ap_gc_rsp_valid(ap_gc_rsp_valid),
+    .ap_row_free_valid(ap_row_free_valid),
+    .ap_slot_free_valid(ap_slot_free_valid),
+    .ap_applied_valid(ap_applied_valid),
+    .ap_applied_seq(ap_applied_seq),
+    .ap_paused(ap_paused),
+    .queue_in_ready(queue_in_ready),
+    .grant_in_ready(grant_in_ready),
+    .cq_in_ready(cq_in_ready),
+    .cq_push(cq_push),
+    .lock_granted(lock_granted),
+    .lock_wait(lock_wait),
+    .w_in_ready(u_issue.w_in_ready),
+    .w_push(u_issue.s1_valid),
+    .rwait(u_issue.state == 4'd5),
+    .cq_count(cq_count),
+    .ok_count(u_complete.ok_count)
+);
