@@ -246,7 +246,8 @@ Property                 Value
 Burst type and size      INCR, 16 bytes a beat
 AxCACHE, AxPROT, AxLOCK  0011, 000, 0
 Read IDs                 any of 16, reused only after RLAST
-Write IDs                0 for journal writes, 1 for L2P writes
+Write IDs                0 for journal writes, 1 for L2P writes, 2 for
+                         replay writes
 Outstanding              at most 16 reads and 16 writes
 Bursts                   never cross a 4 KiB boundary
 ``axi_rready``           high whenever the block is out of reset
@@ -257,7 +258,9 @@ Responses on one write ID return in order, as AXI requires. Read data of
 different IDs may interleave. An error response on any write (journal or L2P)
 is fatal: the block logs AXI_WRITE_ERROR, sets STATUS.FATAL and IRQ bit 0,
 closes the intake, and waits for reset. An error response on a read of a host
-read gives that read a READ_ERROR completion.
+read gives that read a READ_ERROR completion. An error response on an L2P
+read of the apply engine or of replay is fatal in the same way and is logged
+as AXI_READ_ERROR with host tag 0.
 
 The AXI interconnect and the DRAM controller must be reset together with the
 block, because responses to transactions issued before a reset cannot be
@@ -453,11 +456,33 @@ Replay
 
 After reset, firmware restores the L2P table of its checkpoint, writes the
 base addresses, HEAD_OFF and HEAD_SEQ, and sets CTRL.REPLAY_START. The block
-walks the ring from the head and checks each record's magic, type, length,
+walks the ring from the head, with several bursts outstanding, and checks each record's magic, type, length,
 sequence number and CRC. It stops at the first record that fails a check,
-which is the normal end of the journal. It applies every good record (COMMIT
-and GC records to the table, RELEASE records to the release port) and reports
-the stop point in REPLAY_STOP_OFF and REPLAY_STOP_SEQ. Before it reports
+which is the normal end of the journal. It applies every good record, one at
+a time, before it moves on. A COMMIT reads the touched L2P groups, writes the
+new PPAs with strobes and then releases every old PPA of its MUs that was
+mapped and differs from the new one (OVERWRITTEN). A GC record lands or is
+dropped as in normal operation. A RELEASE record releases each of its PPAs
+with the reason of its section. The replay reports the stop point in
+REPLAY_STOP_OFF and REPLAY_STOP_SEQ and the reason in STATUS.REPLAY_STOP.
+
+====  ======================================================
+Code  Stop reason
+====  ======================================================
+1     magic is not 0xA7
+2     type is not COMMIT, GC or RELEASE
+3     length does not match the header, or the record would
+      pass the head
+4     sequence number is not the expected one
+5     CRC mismatch, or bits 127:32 of the CRC beat are not 0
+6     AXI read error on the ring (also fatal)
+7     power failure taken during replay
+====  ======================================================
+
+Once the walk has stopped, the tail and next sequence number are the stop
+point, and the durable and applied pointers name it as well. A power failure
+taken during replay stops the walk, lets every outstanding AXI transaction
+finish, writes nothing more to the journal and raises ``quiesce_done``. Before it reports
 completion it overwrites the ring from the stop point up to the head with
 zero beats, so that no record of an earlier lap beyond a torn record can be
 taken for a valid one by a later replay. Intake stays closed until the head
