@@ -16,6 +16,7 @@ module bza_fifo (
   parameter integer DEPTH = 4;
   localparam integer PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam integer CNT_W = $clog2(DEPTH + 1);
+  localparam integer SLOTS = 1 << PTR_W;
 
   input wire clk;
   input wire rst_n;
@@ -28,7 +29,9 @@ module bza_fifo (
   output wire [CNT_W-1:0] count;
 
   // Storage and pointers
-  reg [WIDTH-1:0] mem[0:DEPTH-1];
+  // The array is rounded up to a power of two so that no pointer value can
+  // address past its end.
+  reg [WIDTH-1:0] mem[0:SLOTS-1];
   reg [PTR_W-1:0] wr_ptr;
   reg [PTR_W-1:0] rd_ptr;
   reg [CNT_W-1:0] fill;
