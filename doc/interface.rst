@@ -313,9 +313,10 @@ Bits       Field        Meaning
 127:64     sequence     sequence number of the record
 =========  ===========  ===================================================
 
-In a RELEASE header the aux word holds the number of retired PPAs in bits
-35:32, of rolled-back PPAs in bits 47:36 and of GC-dropped PPAs in bits 51:48.
-Bits 63:52 are 0.
+In a RELEASE header the aux word holds the number of payload beats of each
+section: retired in bits 35:32, rolled back in bits 47:36 and GC dropped in
+bits 51:48. Bits 63:52 are 0. Every lane of a RELEASE payload that is not
+0xFFFFFFFF names one PPA, released with the reason of its section.
 
 The payload follows the header.
 
@@ -329,7 +330,8 @@ GC         3                       [31:0] source PPA, [63:32] destination PPA,
                                    [71:64] GC tag, other bits 0
 RELEASE    2 + payload beats       sections retired, rolled back and GC
                                    dropped, in that order, each in whole
-                                   beats of four PPAs, unused lanes 0xFFFFFFFF
+                                   beats of four lanes, unused lanes
+                                   0xFFFFFFFF
 =========  ======================  ===========================================
 
 The last beat holds in bits 31:0 the CRC-32C of every earlier beat of the
@@ -443,12 +445,34 @@ Power loss
 ``power_fail_n`` passes a two-flop synchronizer and must stay low for DEBOUNCE
 cycles (default 32) before the power failure is taken. A shorter low is
 counted in CNT_GLITCHES and ignored. A taken power failure is sticky until
-reset. The block then freezes its intake, reads, GC and program issue,
-finishes every sequenced record, applies the durable backlog, writes a
-power-fail summary RELEASE record that rolls back every command that is not
-durable, and raises ``quiesce_done``, all within 4,096 cycles of
-``power_fail_n`` falling. A taken power failure overrides APPLY_PAUSE, and
-firmware must then discard any unfinished table copy and keep its previous
+reset, and the block quiesces in these steps:
+
+#. Freeze. The intake closes, and no new read lock, GC request, program or
+   normal record starts. From here on nothing new enters the completion,
+   release or GC response outputs. Program completions are accepted and
+   dropped.
+#. Drain. Every record already sequenced is written and waits for its write
+   responses, so no sequence number is skipped.
+#. Apply. The durable records not yet applied are written to the L2P table
+   as plain writes, one overlapping record at a time, without releases.
+   A taken power failure overrides APPLY_PAUSE.
+#. Summary. In parallel with the apply step, one RELEASE record with the
+   summary flag is written. Its retired section holds the retired PPAs not
+   yet in a sequenced record, its rolled-back section holds one beat for each
+   touched group of every command that is not sequenced (lanes outside the
+   command, and lanes whose PPA was not yet granted or whose program failed,
+   are 0xFFFFFFFF), and its GC-dropped section holds the destination PPA of
+   every accepted GC request not yet sequenced. The summary may use the ring's
+   reserve.
+#. Done. When the summary is durable and the apply step has finished,
+   ``quiesce_done`` rises.
+
+The whole sequence ends within 4,096 cycles of ``power_fail_n`` falling. If
+the journal was never started (no CTRL.INIT and no replay since reset),
+``quiesce_done`` rises at the freeze and nothing is written. After a fatal
+AXI error ``quiesce_done`` rises once every outstanding transaction has
+finished, because no record can become durable any more. Firmware must
+discard any unfinished table copy after a power failure and keep its previous
 checkpoint and head.
 
 Replay
