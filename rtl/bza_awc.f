@@ -18,5 +18,6 @@ rtl/bza_axi_port.v
 rtl/bza_cpl_arb.v
 rtl/bza_rel_arb.v
 rtl/bza_pwr_ctl.v
+rtl/bza_csr_errlog.v
 rtl/bza_csr.v
 rtl/bza_awc_top.v

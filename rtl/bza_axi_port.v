@@ -1,4 +1,4 @@
-// axi port (interface stub)
+// AXI4 memory port
 
 module bza_axi_port (
     clk,
@@ -95,8 +95,8 @@ module bza_axi_port (
     ax_wr_outstanding
 );
 
-`include "bza_params.vh"
-`include "bza_defs.vh"
+  `include "bza_params.vh"
+  `include "bza_defs.vh"
 
   input wire clk;
   input wire rst_n;
@@ -191,59 +191,476 @@ module bza_axi_port (
   output wire [4:0] ax_rd_outstanding;
   output wire [4:0] ax_wr_outstanding;
 
-  assign ax_rd_ar_ready = 1'b0;
-  assign ax_rd_r_valid = 1'b0;
-  assign ax_rd_r_data = {BZA_AXI_DATA_W{1'b0}};
-  assign ax_rd_r_resp = {2{1'b0}};
-  assign ax_rd_r_last = 1'b0;
-  assign ax_rd_r_rtag = {BZA_RTAG_W{1'b0}};
-  assign ax_ap_ar_ready = 1'b0;
-  assign ax_ap_r_valid = 1'b0;
-  assign ax_ap_r_data = {BZA_AXI_DATA_W{1'b0}};
-  assign ax_ap_r_resp = {2{1'b0}};
-  assign ax_ap_r_last = 1'b0;
-  assign ax_ap_r_rtag = {BZA_RTAG_W{1'b0}};
-  assign ax_rp_ar_ready = 1'b0;
-  assign ax_rp_r_valid = 1'b0;
-  assign ax_rp_r_data = {BZA_AXI_DATA_W{1'b0}};
-  assign ax_rp_r_resp = {2{1'b0}};
-  assign ax_rp_r_last = 1'b0;
-  assign ax_rp_r_rtag = {BZA_RTAG_W{1'b0}};
-  assign ax_jw_aw_ready = 1'b0;
-  assign ax_jw_w_ready = 1'b0;
-  assign ax_jw_b_valid = 1'b0;
-  assign ax_jw_b_resp = {2{1'b0}};
-  assign ax_ap_aw_ready = 1'b0;
-  assign ax_ap_w_ready = 1'b0;
-  assign ax_ap_b_valid = 1'b0;
-  assign ax_ap_b_resp = {2{1'b0}};
-  assign axi_awvalid = 1'b0;
-  assign axi_awid = {BZA_AXI_ID_W{1'b0}};
-  assign axi_awaddr = {BZA_AXI_ADDR_W{1'b0}};
-  assign axi_awlen = {BZA_AXI_LEN_W{1'b0}};
-  assign axi_awsize = {3{1'b0}};
-  assign axi_awburst = {2{1'b0}};
-  assign axi_awlock = 1'b0;
-  assign axi_awcache = {4{1'b0}};
-  assign axi_awprot = {3{1'b0}};
-  assign axi_wvalid = 1'b0;
-  assign axi_wdata = {BZA_AXI_DATA_W{1'b0}};
-  assign axi_wstrb = {BZA_AXI_STRB_W{1'b0}};
-  assign axi_wlast = 1'b0;
-  assign axi_bready = 1'b0;
-  assign axi_arvalid = 1'b0;
-  assign axi_arid = {BZA_AXI_ID_W{1'b0}};
-  assign axi_araddr = {BZA_AXI_ADDR_W{1'b0}};
-  assign axi_arlen = {BZA_AXI_LEN_W{1'b0}};
-  assign axi_arsize = {3{1'b0}};
-  assign axi_arburst = {2{1'b0}};
+  localparam [1:0] REQ_RD = 2'd0;
+  localparam [1:0] REQ_AP = 2'd1;
+  localparam [1:0] REQ_RP = 2'd2;
+  localparam [2:0] AXSIZE_16B = 3'b100;
+  localparam [1:0] AXBURST_INCR = 2'b01;
+  localparam [3:0] AXCACHE_MODIFIABLE = 4'b0011;
+  localparam integer AR_BITS = BZA_AXI_ID_W + BZA_AXI_ADDR_W + BZA_AXI_LEN_W;
+  localparam integer AW_BITS = 1 + BZA_AXI_ADDR_W + BZA_AXI_LEN_W;
+  localparam integer W_BITS = BZA_AXI_DATA_W + BZA_AXI_STRB_W + 1;
+  localparam [4:0] WR_LIMIT = BZA_AXI_WR_OUTSTANDING[4:0];
+
+  integer i;
+
+  // Port enable
+  // Goes high one cycle after reset, so every ready is low in reset.
+  reg port_en;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_en <= 1'b0;
+    end else begin
+      port_en <= 1'b1;
+    end
+  end
+
+  // Read ID pool
+  reg [BZA_AXI_IDS-1:0] id_free;
+  reg [1:0] id_owner[0:BZA_AXI_IDS-1];
+  reg [BZA_RTAG_W-1:0] id_tag[0:BZA_AXI_IDS-1];
+  reg [BZA_AXI_ID_W-1:0] free_id;
+  reg free_any;
+
+  // Find first free ID
+  always @(*) begin
+    free_id  = {BZA_AXI_ID_W{1'b0}};
+    free_any = 1'b0;
+    for (i = BZA_AXI_IDS - 1; i >= 0; i = i - 1) begin
+      if (id_free[i]) begin
+        free_id  = i[BZA_AXI_ID_W-1:0];
+        free_any = 1'b1;
+      end
+    end
+  end
+
+  // AR round robin
+  wire [2:0] ar_req = {rp_ar_valid, ap_ar_valid, rd_ar_valid};
+  reg [1:0] ar_last;
+  reg ar_main_valid;
+  reg ar_skid_valid;
+  wire ar_can = port_en && !ar_skid_valid && free_any;
+  reg [2:0] ar_ready;
+
+  always @(*) begin
+    case (ar_last)
+      REQ_RD: begin
+        ar_ready[REQ_AP] = ar_can;
+        ar_ready[REQ_RP] = ar_can && !ar_req[REQ_AP];
+        ar_ready[REQ_RD] = ar_can && !ar_req[REQ_AP] && !ar_req[REQ_RP];
+      end
+      REQ_AP: begin
+        ar_ready[REQ_RP] = ar_can;
+        ar_ready[REQ_RD] = ar_can && !ar_req[REQ_RP];
+        ar_ready[REQ_AP] = ar_can && !ar_req[REQ_RP] && !ar_req[REQ_RD];
+      end
+      default: begin
+        ar_ready[REQ_RD] = ar_can;
+        ar_ready[REQ_AP] = ar_can && !ar_req[REQ_RD];
+        ar_ready[REQ_RP] = ar_can && !ar_req[REQ_RD] && !ar_req[REQ_AP];
+      end
+    endcase
+  end
+
+  assign ax_rd_ar_ready = ar_ready[REQ_RD];
+  assign ax_ap_ar_ready = ar_ready[REQ_AP];
+  assign ax_rp_ar_ready = ar_ready[REQ_RP];
+
+  wire [2:0] ar_grant = ar_ready & ar_req;
+  wire ar_fire = |ar_grant;
+
+  // Select AR payload
+  reg [1:0] ar_owner;
+  reg [BZA_AXI_ADDR_W-1:0] ar_addr_sel;
+  reg [BZA_AXI_LEN_W-1:0] ar_len_sel;
+  reg [BZA_RTAG_W-1:0] ar_rtag_sel;
+  always @(*) begin
+    if (ar_grant[REQ_AP]) begin
+      ar_owner = REQ_AP;
+      ar_addr_sel = ap_ar_addr;
+      ar_len_sel = ap_ar_len;
+      ar_rtag_sel = ap_ar_rtag;
+    end else if (ar_grant[REQ_RP]) begin
+      ar_owner = REQ_RP;
+      ar_addr_sel = rp_ar_addr;
+      ar_len_sel = rp_ar_len;
+      ar_rtag_sel = rp_ar_rtag;
+    end else begin
+      ar_owner = REQ_RD;
+      ar_addr_sel = rd_ar_addr;
+      ar_len_sel = rd_ar_len;
+      ar_rtag_sel = rd_ar_rtag;
+    end
+  end
+
+  wire [AR_BITS-1:0] ar_in = {free_id, ar_addr_sel, ar_len_sel};
+
+  // AR output stage
+  reg [AR_BITS-1:0] ar_main;
+  reg [AR_BITS-1:0] ar_skid;
+  wire ar_main_free = !ar_main_valid || axi_arready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_main_valid <= 1'b0;
+      ar_skid_valid <= 1'b0;
+      ar_last <= REQ_RP;
+    end else begin
+      if (ar_main_free) begin
+        if (ar_skid_valid) begin
+          ar_main_valid <= 1'b1;
+          ar_skid_valid <= 1'b0;
+        end else begin
+          ar_main_valid <= ar_fire;
+        end
+      end else if (ar_fire) begin
+        ar_skid_valid <= 1'b1;
+      end
+      if (ar_fire) begin
+        ar_last <= ar_owner;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ar_main_free) begin
+      if (ar_skid_valid) begin
+        ar_main <= ar_skid;
+      end else if (ar_fire) begin
+        ar_main <= ar_in;
+      end
+    end else if (ar_fire) begin
+      ar_skid <= ar_in;
+    end
+  end
+
+  assign axi_arvalid = ar_main_valid;
+  assign axi_arid = ar_main[AR_BITS-1-:BZA_AXI_ID_W];
+  assign axi_araddr = ar_main[BZA_AXI_LEN_W+:BZA_AXI_ADDR_W];
+  assign axi_arlen = ar_main[BZA_AXI_LEN_W-1:0];
+  assign axi_arsize = AXSIZE_16B;
+  assign axi_arburst = AXBURST_INCR;
   assign axi_arlock = 1'b0;
-  assign axi_arcache = {4{1'b0}};
-  assign axi_arprot = {3{1'b0}};
-  assign axi_rready = 1'b0;
-  assign ax_wr_err = 1'b0;
-  assign ax_wr_err_id = {BZA_AXI_ID_W{1'b0}};
-  assign ax_rd_outstanding = {5{1'b0}};
-  assign ax_wr_outstanding = {5{1'b0}};
+  assign axi_arcache = AXCACHE_MODIFIABLE;
+  assign axi_arprot = 3'b000;
+
+  // R input register
+  reg r_valid_s1;
+  reg [BZA_AXI_ID_W-1:0] r_id_s1;
+  reg [BZA_AXI_DATA_W-1:0] r_data_s1;
+  reg [1:0] r_resp_s1;
+  reg r_last_s1;
+
+  assign axi_rready = port_en;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_valid_s1 <= 1'b0;
+      r_id_s1 <= {BZA_AXI_ID_W{1'b0}};
+      r_last_s1 <= 1'b0;
+    end else begin
+      r_valid_s1 <= axi_rvalid && port_en;
+      if (axi_rvalid) begin
+        r_id_s1   <= axi_rid;
+        r_last_s1 <= axi_rlast;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (axi_rvalid) begin
+      r_data_s1 <= axi_rdata;
+      r_resp_s1 <= axi_rresp;
+    end
+  end
+
+  wire r_release = r_valid_s1 && r_last_s1;
+
+  // ID table update
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      id_free <= {BZA_AXI_IDS{1'b1}};
+      for (i = 0; i < BZA_AXI_IDS; i = i + 1) begin
+        id_owner[i] <= REQ_RD;
+        id_tag[i]   <= {BZA_RTAG_W{1'b0}};
+      end
+    end else begin
+      if (ar_fire) begin
+        id_free[free_id]  <= 1'b0;
+        id_owner[free_id] <= ar_owner;
+        id_tag[free_id]   <= ar_rtag_sel;
+      end
+      if (r_release) begin
+        id_free[r_id_s1] <= 1'b1;
+      end
+    end
+  end
+
+  // Route R beats
+  reg [2:0] r_route_s2;
+  reg [BZA_AXI_DATA_W-1:0] r_data_s2;
+  reg [1:0] r_resp_s2;
+  reg r_last_s2;
+  reg [BZA_RTAG_W-1:0] r_tag_s2;
+  wire [1:0] r_owner_s1 = id_owner[r_id_s1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_route_s2 <= 3'b000;
+      r_resp_s2  <= BZA_AXI_OKAY;
+      r_last_s2  <= 1'b0;
+      r_tag_s2   <= {BZA_RTAG_W{1'b0}};
+    end else begin
+      r_route_s2[REQ_RD] <= r_valid_s1 && (r_owner_s1 == REQ_RD);
+      r_route_s2[REQ_AP] <= r_valid_s1 && (r_owner_s1 == REQ_AP);
+      r_route_s2[REQ_RP] <= r_valid_s1 && (r_owner_s1 == REQ_RP);
+      if (r_valid_s1) begin
+        r_resp_s2 <= r_resp_s1;
+        r_last_s2 <= r_last_s1;
+        r_tag_s2  <= id_tag[r_id_s1];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (r_valid_s1) begin
+      r_data_s2 <= r_data_s1;
+    end
+  end
+
+  assign ax_rd_r_valid = r_route_s2[REQ_RD];
+  assign ax_ap_r_valid = r_route_s2[REQ_AP];
+  assign ax_rp_r_valid = r_route_s2[REQ_RP];
+  assign ax_rd_r_data  = r_data_s2;
+  assign ax_ap_r_data  = r_data_s2;
+  assign ax_rp_r_data  = r_data_s2;
+  assign ax_rd_r_resp  = r_resp_s2;
+  assign ax_ap_r_resp  = r_resp_s2;
+  assign ax_rp_r_resp  = r_resp_s2;
+  assign ax_rd_r_last  = r_last_s2;
+  assign ax_ap_r_last  = r_last_s2;
+  assign ax_rp_r_last  = r_last_s2;
+  assign ax_rd_r_rtag  = r_tag_s2;
+  assign ax_ap_r_rtag  = r_tag_s2;
+  assign ax_rp_r_rtag  = r_tag_s2;
+
+  // Count outstanding reads
+  reg [4:0] rd_count;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_count <= 5'd0;
+    end else begin
+      case ({
+        axi_arvalid && axi_arready, axi_rvalid && axi_rlast && port_en
+      })
+        2'b10:   rd_count <= rd_count + 5'd1;
+        2'b01:   rd_count <= rd_count - 5'd1;
+        default: rd_count <= rd_count;
+      endcase
+    end
+  end
+
+  assign ax_rd_outstanding = rd_count;
+
+  // AW round robin
+  // A write counts as outstanding from its arbitration win to its response.
+  reg aw_last_ap;
+  reg aw_main_valid;
+  reg aw_skid_valid;
+  reg [4:0] wr_count;
+  wire aw_can = port_en && !aw_skid_valid && (wr_count != WR_LIMIT);
+  wire aw_jw_ready = aw_can && (aw_last_ap || !ap_aw_valid);
+  wire aw_ap_ready = aw_can && (!aw_last_ap || !jw_aw_valid);
+  wire aw_jw_fire = jw_aw_valid && aw_jw_ready;
+  wire aw_ap_fire = ap_aw_valid && aw_ap_ready;
+  wire aw_fire = aw_jw_fire || aw_ap_fire;
+
+  assign ax_jw_aw_ready = aw_jw_ready;
+  assign ax_ap_aw_ready = aw_ap_ready;
+
+  wire [AW_BITS-1:0] aw_in = aw_ap_fire ? {1'b1, ap_aw_addr, ap_aw_len} : {1'b0, jw_aw_addr, jw_aw_len};
+
+  // AW output stage
+  reg [AW_BITS-1:0] aw_main;
+  reg [AW_BITS-1:0] aw_skid;
+  wire aw_main_free = !aw_main_valid || axi_awready;
+  wire aw_issue = aw_main_valid && axi_awready;
+  wire aw_main_ap = aw_main[AW_BITS-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_main_valid <= 1'b0;
+      aw_skid_valid <= 1'b0;
+      aw_last_ap <= 1'b1;
+    end else begin
+      if (aw_main_free) begin
+        if (aw_skid_valid) begin
+          aw_main_valid <= 1'b1;
+          aw_skid_valid <= 1'b0;
+        end else begin
+          aw_main_valid <= aw_fire;
+        end
+      end else if (aw_fire) begin
+        aw_skid_valid <= 1'b1;
+      end
+      if (aw_fire) begin
+        aw_last_ap <= aw_ap_fire;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (aw_main_free) begin
+      if (aw_skid_valid) begin
+        aw_main <= aw_skid;
+      end else if (aw_fire) begin
+        aw_main <= aw_in;
+      end
+    end else if (aw_fire) begin
+      aw_skid <= aw_in;
+    end
+  end
+
+  assign axi_awvalid = aw_main_valid;
+  assign axi_awid = aw_main_ap ? BZA_AXI_ID_L2P : BZA_AXI_ID_JOURNAL;
+  assign axi_awaddr = aw_main[BZA_AXI_LEN_W+:BZA_AXI_ADDR_W];
+  assign axi_awlen = aw_main[BZA_AXI_LEN_W-1:0];
+  assign axi_awsize = AXSIZE_16B;
+  assign axi_awburst = AXBURST_INCR;
+  assign axi_awlock = 1'b0;
+  assign axi_awcache = AXCACHE_MODIFIABLE;
+  assign axi_awprot = 3'b000;
+
+  // W order queue
+  // An entry is pushed when AW is issued, so W never leads its address.
+  wire word_in_ready;
+  wire word_valid;
+  wire word_ap;
+  wire word_pop;
+  wire [4:0] word_count;
+
+  bza_fifo #(
+      .WIDTH(1),
+      .DEPTH(BZA_AXI_WR_OUTSTANDING)
+  ) u_word_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(aw_issue),
+      .in_ready(word_in_ready),
+      .in_data(aw_main_ap),
+      .out_valid(word_valid),
+      .out_ready(word_pop),
+      .out_data(word_ap),
+      .count(word_count)
+  );
+
+  // W selection
+  reg  w_main_valid;
+  reg  w_skid_valid;
+  wire w_can = port_en && !w_skid_valid && word_valid;
+  assign ax_jw_w_ready = w_can && !word_ap;
+  assign ax_ap_w_ready = w_can && word_ap;
+  wire w_fire = (jw_w_valid && ax_jw_w_ready) || (ap_w_valid && ax_ap_w_ready);
+  wire [W_BITS-1:0] w_in = word_ap ? {ap_w_data, ap_w_strb, ap_w_last} :
+      {jw_w_data, {BZA_AXI_STRB_W{1'b1}}, jw_w_last};
+  assign word_pop = w_fire && w_in[0];
+
+  // W output stage
+  reg [W_BITS-1:0] w_main;
+  reg [W_BITS-1:0] w_skid;
+  wire w_main_free = !w_main_valid || axi_wready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_main_valid <= 1'b0;
+      w_skid_valid <= 1'b0;
+    end else begin
+      if (w_main_free) begin
+        if (w_skid_valid) begin
+          w_main_valid <= 1'b1;
+          w_skid_valid <= 1'b0;
+        end else begin
+          w_main_valid <= w_fire;
+        end
+      end else if (w_fire) begin
+        w_skid_valid <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (w_main_free) begin
+      if (w_skid_valid) begin
+        w_main <= w_skid;
+      end else if (w_fire) begin
+        w_main <= w_in;
+      end
+    end else if (w_fire) begin
+      w_skid <= w_in;
+    end
+  end
+
+  assign axi_wvalid = w_main_valid;
+  assign axi_wdata  = w_main[W_BITS-1-:BZA_AXI_DATA_W];
+  assign axi_wstrb  = w_main[BZA_AXI_STRB_W:1];
+  assign axi_wlast  = w_main[0];
+
+  // B routing
+  reg b_jw_valid;
+  reg b_ap_valid;
+  reg [1:0] b_resp;
+  reg wr_err;
+  reg [BZA_AXI_ID_W-1:0] wr_err_id;
+  wire b_fire = axi_bvalid && port_en;
+
+  assign axi_bready = port_en;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_jw_valid <= 1'b0;
+      b_ap_valid <= 1'b0;
+      b_resp <= BZA_AXI_OKAY;
+      wr_err <= 1'b0;
+      wr_err_id <= {BZA_AXI_ID_W{1'b0}};
+    end else begin
+      b_jw_valid <= b_fire && (axi_bid == BZA_AXI_ID_JOURNAL);
+      b_ap_valid <= b_fire && (axi_bid == BZA_AXI_ID_L2P);
+      wr_err <= b_fire && (axi_bresp != BZA_AXI_OKAY);
+      if (b_fire) begin
+        b_resp <= axi_bresp;
+        wr_err_id <= axi_bid;
+      end
+    end
+  end
+
+  assign ax_jw_b_valid = b_jw_valid;
+  assign ax_ap_b_valid = b_ap_valid;
+  assign ax_jw_b_resp = b_resp;
+  assign ax_ap_b_resp = b_resp;
+  assign ax_wr_err = wr_err;
+  assign ax_wr_err_id = wr_err_id;
+
+  // Count outstanding writes
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_count <= 5'd0;
+    end else begin
+      case ({
+        aw_fire, b_fire
+      })
+        2'b10:   wr_count <= wr_count + 5'd1;
+        2'b01:   wr_count <= wr_count - 5'd1;
+        default: wr_count <= wr_count;
+      endcase
+    end
+  end
+
+  assign ax_wr_outstanding = wr_count;
+
+  // Unused status
+  // The W order queue cannot overflow because AW stops at the write limit.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_word = word_in_ready ^ (^word_count);
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

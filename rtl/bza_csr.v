@@ -1,4 +1,4 @@
-// csr (interface stub)
+// CSR block
 
 module bza_csr (
     clk,
@@ -63,8 +63,8 @@ module bza_csr (
     pw_cnt_glitch
 );
 
-`include "bza_params.vh"
-`include "bza_defs.vh"
+  `include "bza_params.vh"
+  `include "bza_defs.vh"
 
   input wire clk;
   input wire rst_n;
@@ -127,20 +127,502 @@ module bza_csr (
   input wire cs_cnt_ring_stall;
   input wire pw_cnt_glitch;
 
-  assign pready = 1'b0;
-  assign prdata = {BZA_APB_DATA_W{1'b0}};
-  assign pslverr = 1'b0;
-  assign irq = 1'b0;
-  assign cr_intake_en = 1'b0;
-  assign cr_apply_pause = 1'b0;
-  assign cr_init = 1'b0;
-  assign cr_replay_start = 1'b0;
-  assign cr_fatal = 1'b0;
-  assign cr_l2p_base = {BZA_AXI_ADDR_W{1'b0}};
-  assign cr_jnl_base = {BZA_AXI_ADDR_W{1'b0}};
-  assign cr_head_off = {BZA_RING_OFF_W{1'b0}};
-  assign cr_head_seq = {BZA_SEQ_W{1'b0}};
-  assign cr_retry_limit = {BZA_RETRY_W{1'b0}};
-  assign cr_debounce = {BZA_DEBOUNCE_W{1'b0}};
+  localparam integer WORD_W = BZA_APB_ADDR_W - 2;
+  localparam integer COUNTERS = 11;
+  localparam integer IRQS = 6;
+  localparam [31:0] ID_VALUE = 32'hB2A7_0001;
+
+  // Register words
+  localparam [WORD_W-1:0] W_ID = 10'd0;
+  localparam [WORD_W-1:0] W_CTRL = 10'd1;
+  localparam [WORD_W-1:0] W_STATUS = 10'd2;
+  localparam [WORD_W-1:0] W_RETRY_LIMIT = 10'd3;
+  localparam [WORD_W-1:0] W_DEBOUNCE = 10'd4;
+  localparam [WORD_W-1:0] W_L2P_BASE_LO = 10'd5;
+  localparam [WORD_W-1:0] W_L2P_BASE_HI = 10'd6;
+  localparam [WORD_W-1:0] W_JNL_BASE_LO = 10'd7;
+  localparam [WORD_W-1:0] W_JNL_BASE_HI = 10'd8;
+  localparam [WORD_W-1:0] W_HEAD_OFF = 10'd9;
+  localparam [WORD_W-1:0] W_HEAD_SEQ_LO = 10'd10;
+  localparam [WORD_W-1:0] W_HEAD_SEQ_HI = 10'd11;
+  localparam [WORD_W-1:0] W_TAIL_OFF = 10'd12;
+  localparam [WORD_W-1:0] W_NEXT_SEQ_LO = 10'd13;
+  localparam [WORD_W-1:0] W_NEXT_SEQ_HI = 10'd14;
+  localparam [WORD_W-1:0] W_DURABLE_OFF = 10'd15;
+  localparam [WORD_W-1:0] W_DURABLE_SEQ_LO = 10'd16;
+  localparam [WORD_W-1:0] W_DURABLE_SEQ_HI = 10'd17;
+  localparam [WORD_W-1:0] W_APPLIED_OFF = 10'd18;
+  localparam [WORD_W-1:0] W_APPLIED_SEQ_LO = 10'd19;
+  localparam [WORD_W-1:0] W_APPLIED_SEQ_HI = 10'd20;
+  localparam [WORD_W-1:0] W_REPLAY_STOP_OFF = 10'd21;
+  localparam [WORD_W-1:0] W_REPLAY_STOP_SEQ_LO = 10'd22;
+  localparam [WORD_W-1:0] W_REPLAY_STOP_SEQ_HI = 10'd23;
+  localparam [WORD_W-1:0] W_IRQ_STATUS = 10'd24;
+  localparam [WORD_W-1:0] W_IRQ_ENABLE = 10'd25;
+  localparam [WORD_W-1:0] W_ERRLOG_STATUS = 10'd26;
+  localparam [WORD_W-1:0] W_ERRLOG_HEAD0 = 10'd27;
+  localparam [WORD_W-1:0] W_ERRLOG_HEAD1 = 10'd28;
+  localparam [WORD_W-1:0] W_ERRLOG_POP = 10'd29;
+  localparam [WORD_W-1:0] W_OUTSTANDING = 10'd30;
+  localparam [WORD_W-1:0] W_ROWS_FREE = 10'd31;
+  localparam [WORD_W-1:0] W_CNT_WRITES = 10'd32;
+  localparam [WORD_W-1:0] W_CNT_READS = 10'd33;
+  localparam [WORD_W-1:0] W_CNT_INVALID = 10'd34;
+  localparam [WORD_W-1:0] W_CNT_COMMITS = 10'd35;
+  localparam [WORD_W-1:0] W_CNT_GC_LANDED = 10'd36;
+  localparam [WORD_W-1:0] W_CNT_GC_DROPPED = 10'd37;
+  localparam [WORD_W-1:0] W_CNT_PROG_FAILS = 10'd38;
+  localparam [WORD_W-1:0] W_CNT_RETIRED = 10'd39;
+  localparam [WORD_W-1:0] W_CNT_ABORTS = 10'd40;
+  localparam [WORD_W-1:0] W_CNT_ROLLED_BACK = 10'd41;
+  localparam [WORD_W-1:0] W_CNT_STALE_FWD = 10'd42;
+  localparam [WORD_W-1:0] W_CNT_STALE_REREAD = 10'd43;
+  localparam [WORD_W-1:0] W_CNT_RING_STALLS = 10'd44;
+  localparam [WORD_W-1:0] W_CNT_GLITCHES = 10'd45;
+  localparam [WORD_W-1:0] W_CNT_REPLAYED = 10'd46;
+
+  // Interrupt bits
+  localparam integer IRQ_FATAL = 0;
+  localparam integer IRQ_ERRLOG = 1;
+  localparam integer IRQ_ERRLOG_OVERFLOW = 2;
+  localparam integer IRQ_QUIESCE_DONE = 3;
+  localparam integer IRQ_REPLAY_DONE = 4;
+  localparam integer IRQ_RING_STALL = 5;
+
+  // Counter slots
+  localparam integer C_WRITES = 0;
+  localparam integer C_READS = 1;
+  localparam integer C_INVALID = 2;
+  localparam integer C_COMMITS = 3;
+  localparam integer C_PROG_FAILS = 4;
+  localparam integer C_RETIRED = 5;
+  localparam integer C_ABORTS = 6;
+  localparam integer C_STALE_FWD = 7;
+  localparam integer C_STALE_REREAD = 8;
+  localparam integer C_RING_STALLS = 9;
+  localparam integer C_GLITCHES = 10;
+
+  integer i;
+
+  // Ready after reset
+  reg ready_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  assign pready = ready_q;
+
+  // APB phases
+  wire setup = psel && !penable;
+  wire access = psel && penable && ready_q;
+  wire [WORD_W-1:0] word = paddr[BZA_APB_ADDR_W-1:2];
+  wire aligned = (paddr[1:0] == 2'b00);
+  wire [31:0] byte_mask = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
+
+  // Control registers
+  reg intake_en;
+  reg apply_pause;
+  reg [BZA_RETRY_W-1:0] retry_limit;
+  reg [BZA_DEBOUNCE_W-1:0] debounce;
+  reg [31:12] l2p_base_lo;
+  reg [7:0] l2p_base_hi;
+  reg [31:12] jnl_base_lo;
+  reg [7:0] jnl_base_hi;
+  reg [BZA_RING_OFF_W-1:0] head_off;
+  reg [31:0] head_seq_lo;
+  reg [31:0] head_seq_hi;
+  reg [IRQS-1:0] irq_enable;
+  reg [IRQS-1:0] irq_status;
+  reg init_pulse;
+  reg replay_pulse;
+  reg clear_pulse;
+  reg fatal;
+
+  // Captured state
+  reg [BZA_SEQ_W-1:0] applied_seq;
+  reg [BZA_RING_OFF_W-1:0] applied_off;
+  reg [31:0] next_seq_hold;
+  reg [31:0] durable_seq_hold;
+  reg [31:0] applied_seq_hold;
+  reg [31:0] counter[0:COUNTERS-1];
+
+  // Error log
+  wire [4:0] log_count;
+  wire log_overflow;
+  wire [31:0] log_head0;
+  wire [31:0] log_head1;
+  wire log_pushed;
+  wire log_dropped;
+  wire write_ok_q;
+  wire log_pop = access && pwrite && write_ok_q && (word == W_ERRLOG_POP) && pstrb[0] && pwdata[0];
+  wire log_clear = access && pwrite && write_ok_q && (word == W_ERRLOG_POP) && pstrb[0] && pwdata[1];
+
+  bza_csr_errlog u_errlog (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_err_invalid(in_err_invalid),
+      .in_err_tag(in_err_tag),
+      .pt_err_tag(pt_err_tag),
+      .pt_err_tag_value(pt_err_tag_value),
+      .sm_err_dfree(sm_err_dfree),
+      .sm_err_dfree_row(sm_err_dfree_row),
+      .ax_wr_err(ax_wr_err),
+      .ax_wr_err_id(ax_wr_err_id),
+      .rd_err_axi(rd_err_axi),
+      .rd_err_tag(rd_err_tag),
+      .log_pop(log_pop),
+      .log_clear_overflow(log_clear),
+      .log_count(log_count),
+      .log_overflow(log_overflow),
+      .log_head0(log_head0),
+      .log_head1(log_head1),
+      .log_pushed(log_pushed),
+      .log_dropped(log_dropped)
+  );
+
+  // Status word
+  wire intake_open = intake_en && !fatal && !pw_taken;
+  wire [31:0] status_word = {
+    3'b000,
+    cs_backlog,
+    1'b0,
+    in_slots_used,
+    4'b0000,
+    4'b0000,
+    1'b0,
+    1'b0,
+    1'b0,
+    fatal,
+    quiesce_done,
+    pw_taken,
+    ap_paused,
+    intake_open
+  };
+
+  // Read decode
+  reg [31:0] read_value;
+  reg readable;
+  reg writable;
+
+  always @(*) begin
+    read_value = 32'd0;
+    readable   = 1'b1;
+    writable   = 1'b0;
+    case (word)
+      W_ID: read_value = ID_VALUE;
+      W_CTRL: begin
+        read_value = {30'd0, apply_pause, intake_en};
+        writable   = 1'b1;
+      end
+      W_STATUS: read_value = status_word;
+      W_RETRY_LIMIT: begin
+        read_value = {{(32 - BZA_RETRY_W) {1'b0}}, retry_limit};
+        writable   = 1'b1;
+      end
+      W_DEBOUNCE: begin
+        read_value = {{(32 - BZA_DEBOUNCE_W) {1'b0}}, debounce};
+        writable   = 1'b1;
+      end
+      W_L2P_BASE_LO: begin
+        read_value = {l2p_base_lo, 12'd0};
+        writable   = 1'b1;
+      end
+      W_L2P_BASE_HI: begin
+        read_value = {24'd0, l2p_base_hi};
+        writable   = 1'b1;
+      end
+      W_JNL_BASE_LO: begin
+        read_value = {jnl_base_lo, 12'd0};
+        writable   = 1'b1;
+      end
+      W_JNL_BASE_HI: begin
+        read_value = {24'd0, jnl_base_hi};
+        writable   = 1'b1;
+      end
+      W_HEAD_OFF: begin
+        read_value = {{(32 - BZA_RING_OFF_W) {1'b0}}, head_off};
+        writable   = 1'b1;
+      end
+      W_HEAD_SEQ_LO: begin
+        read_value = head_seq_lo;
+        writable   = 1'b1;
+      end
+      W_HEAD_SEQ_HI: begin
+        read_value = head_seq_hi;
+        writable   = 1'b1;
+      end
+      W_TAIL_OFF: read_value = {{(32 - BZA_RING_OFF_W) {1'b0}}, cs_tail};
+      W_NEXT_SEQ_LO: read_value = cs_next_seq[31:0];
+      W_NEXT_SEQ_HI: read_value = next_seq_hold;
+      W_DURABLE_OFF: read_value = {{(32 - BZA_RING_OFF_W) {1'b0}}, jw_durable_off};
+      W_DURABLE_SEQ_LO: read_value = jw_durable_seq[31:0];
+      W_DURABLE_SEQ_HI: read_value = durable_seq_hold;
+      W_APPLIED_OFF: read_value = {{(32 - BZA_RING_OFF_W) {1'b0}}, applied_off};
+      W_APPLIED_SEQ_LO: read_value = applied_seq[31:0];
+      W_APPLIED_SEQ_HI: read_value = applied_seq_hold;
+      W_REPLAY_STOP_OFF: read_value = 32'd0;
+      W_REPLAY_STOP_SEQ_LO: read_value = 32'd0;
+      W_REPLAY_STOP_SEQ_HI: read_value = 32'd0;
+      W_IRQ_STATUS: begin
+        read_value = {{(32 - IRQS) {1'b0}}, irq_status};
+        writable   = 1'b1;
+      end
+      W_IRQ_ENABLE: begin
+        read_value = {{(32 - IRQS) {1'b0}}, irq_enable};
+        writable   = 1'b1;
+      end
+      W_ERRLOG_STATUS: read_value = {23'd0, log_overflow, 3'b000, log_count};
+      W_ERRLOG_HEAD0: read_value = log_head0;
+      W_ERRLOG_HEAD1: read_value = log_head1;
+      W_ERRLOG_POP: begin
+        readable = 1'b0;
+        writable = 1'b1;
+      end
+      W_OUTSTANDING: read_value = {19'd0, ax_wr_outstanding, 3'b000, ax_rd_outstanding};
+      W_ROWS_FREE: read_value = {{(32 - BZA_ROWCNT_W) {1'b0}}, sm_rows_free};
+      W_CNT_WRITES: read_value = counter[C_WRITES];
+      W_CNT_READS: read_value = counter[C_READS];
+      W_CNT_INVALID: read_value = counter[C_INVALID];
+      W_CNT_COMMITS: read_value = counter[C_COMMITS];
+      W_CNT_GC_LANDED: read_value = 32'd0;
+      W_CNT_GC_DROPPED: read_value = 32'd0;
+      W_CNT_PROG_FAILS: read_value = counter[C_PROG_FAILS];
+      W_CNT_RETIRED: read_value = counter[C_RETIRED];
+      W_CNT_ABORTS: read_value = counter[C_ABORTS];
+      W_CNT_ROLLED_BACK: read_value = 32'd0;
+      W_CNT_STALE_FWD: read_value = counter[C_STALE_FWD];
+      W_CNT_STALE_REREAD: read_value = counter[C_STALE_REREAD];
+      W_CNT_RING_STALLS: read_value = counter[C_RING_STALLS];
+      W_CNT_GLITCHES: read_value = counter[C_GLITCHES];
+      W_CNT_REPLAYED: read_value = 32'd0;
+      default: readable = 1'b0;
+    endcase
+    if (!aligned) begin
+      readable = 1'b0;
+      writable = 1'b0;
+    end
+  end
+
+  // Setup phase decode
+  // Read data and PSLVERR are registered in the setup phase and shown in the
+  // access phase, so the zero-wait read path starts from flops.
+  wire debounce_zero = (word == W_DEBOUNCE) && pstrb[0] && (pwdata[BZA_DEBOUNCE_W-1:0] == {BZA_DEBOUNCE_W{1'b0}});
+  wire transfer_ok = pwrite ? (writable && !debounce_zero) : readable;
+  reg [31:0] rdata_q;
+  reg slverr_q;
+  reg write_ok;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rdata_q  <= 32'd0;
+      slverr_q <= 1'b0;
+      write_ok <= 1'b0;
+    end else begin
+      rdata_q  <= (setup && !pwrite && transfer_ok) ? read_value : 32'd0;
+      slverr_q <= setup && !transfer_ok;
+      write_ok <= setup && pwrite && transfer_ok;
+    end
+  end
+
+  assign write_ok_q = write_ok;
+  assign prdata = rdata_q;
+  assign pslverr = slverr_q;
+
+  // Capture HI halves on LO reads
+  wire read_setup = setup && !pwrite && aligned;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_seq_hold <= 32'd0;
+      durable_seq_hold <= 32'd0;
+      applied_seq_hold <= 32'd0;
+    end else if (read_setup) begin
+      if (word == W_NEXT_SEQ_LO) begin
+        next_seq_hold <= cs_next_seq[63:32];
+      end
+      if (word == W_DURABLE_SEQ_LO) begin
+        durable_seq_hold <= jw_durable_seq[63:32];
+      end
+      if (word == W_APPLIED_SEQ_LO) begin
+        applied_seq_hold <= applied_seq[63:32];
+      end
+    end
+  end
+
+  // Register writes
+  wire do_write = access && pwrite && write_ok;
+  wire [31:0] wdata = pwdata;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      intake_en <= 1'b0;
+      apply_pause <= 1'b0;
+      retry_limit <= BZA_RETRY_DEFAULT[BZA_RETRY_W-1:0];
+      debounce <= BZA_DEBOUNCE_DEFAULT[BZA_DEBOUNCE_W-1:0];
+      l2p_base_lo <= 20'd0;
+      l2p_base_hi <= 8'd0;
+      jnl_base_lo <= 20'd0;
+      jnl_base_hi <= 8'd0;
+      head_off <= {BZA_RING_OFF_W{1'b0}};
+      head_seq_lo <= 32'd0;
+      head_seq_hi <= 32'd0;
+      irq_enable <= {IRQS{1'b0}};
+      init_pulse <= 1'b0;
+      replay_pulse <= 1'b0;
+      clear_pulse <= 1'b0;
+    end else begin
+      init_pulse   <= do_write && (word == W_CTRL) && pstrb[1] && wdata[8];
+      replay_pulse <= do_write && (word == W_CTRL) && pstrb[1] && wdata[9];
+      clear_pulse  <= do_write && (word == W_CTRL) && pstrb[1] && wdata[10];
+      if (do_write) begin
+        case (word)
+          W_CTRL: begin
+            if (pstrb[0]) begin
+              intake_en   <= wdata[0];
+              apply_pause <= wdata[1];
+            end
+          end
+          W_RETRY_LIMIT: begin
+            if (pstrb[0]) begin
+              retry_limit <= wdata[BZA_RETRY_W-1:0];
+            end
+          end
+          W_DEBOUNCE: begin
+            if (pstrb[0]) begin
+              debounce <= wdata[BZA_DEBOUNCE_W-1:0];
+            end
+          end
+          W_L2P_BASE_LO:
+          l2p_base_lo <= (l2p_base_lo & ~byte_mask[31:12]) | (wdata[31:12] & byte_mask[31:12]);
+          W_L2P_BASE_HI: begin
+            if (pstrb[0]) begin
+              l2p_base_hi <= wdata[7:0];
+            end
+          end
+          W_JNL_BASE_LO:
+          jnl_base_lo <= (jnl_base_lo & ~byte_mask[31:12]) | (wdata[31:12] & byte_mask[31:12]);
+          W_JNL_BASE_HI: begin
+            if (pstrb[0]) begin
+              jnl_base_hi <= wdata[7:0];
+            end
+          end
+          W_HEAD_OFF:
+          head_off <= (head_off & ~byte_mask[BZA_RING_OFF_W-1:0]) | (wdata[BZA_RING_OFF_W-1:0] & byte_mask[BZA_RING_OFF_W-1:0]);
+          W_HEAD_SEQ_LO: head_seq_lo <= (head_seq_lo & ~byte_mask) | (wdata & byte_mask);
+          W_HEAD_SEQ_HI: head_seq_hi <= (head_seq_hi & ~byte_mask) | (wdata & byte_mask);
+          W_IRQ_ENABLE: begin
+            if (pstrb[0]) begin
+              irq_enable <= wdata[IRQS-1:0];
+            end
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // Fatal state
+  wire fatal_event = ax_wr_err || jw_fatal;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fatal <= 1'b0;
+    end else if (fatal_event) begin
+      fatal <= 1'b1;
+    end
+  end
+
+  // Applied pointer
+  // A fresh journal starts fully applied, so INIT loads the head.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      applied_seq <= {BZA_SEQ_W{1'b0}};
+      applied_off <= {BZA_RING_OFF_W{1'b0}};
+    end else if (ap_applied_valid) begin
+      applied_seq <= ap_applied_seq;
+      applied_off <= ap_applied_off;
+    end else if (init_pulse) begin
+      applied_seq <= {head_seq_hi, head_seq_lo};
+      applied_off <= head_off;
+    end
+  end
+
+  // Interrupt status
+  // A new event wins over a clear in the same cycle.
+  reg quiesce_seen;
+  wire [IRQS-1:0] irq_set;
+  wire [IRQS-1:0] irq_clear = (do_write && (word == W_IRQ_STATUS)) ? (wdata[IRQS-1:0] & byte_mask[IRQS-1:0]) : {IRQS{1'b0}};
+  assign irq_set[IRQ_FATAL] = fatal_event && !fatal;
+  assign irq_set[IRQ_ERRLOG] = log_pushed;
+  assign irq_set[IRQ_ERRLOG_OVERFLOW] = log_dropped;
+  assign irq_set[IRQ_QUIESCE_DONE] = quiesce_done && !quiesce_seen;
+  assign irq_set[IRQ_REPLAY_DONE] = 1'b0;
+  assign irq_set[IRQ_RING_STALL] = cs_cnt_ring_stall;
+
+  reg irq_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_status <= {IRQS{1'b0}};
+      quiesce_seen <= 1'b0;
+      irq_q <= 1'b0;
+    end else begin
+      irq_status <= (irq_status & ~irq_clear) | irq_set;
+      quiesce_seen <= quiesce_done;
+      irq_q <= |(irq_status & irq_enable);
+    end
+  end
+
+  assign irq = irq_q;
+
+  // Counters
+  wire [COUNTERS-1:0] count_hit;
+  assign count_hit[C_WRITES] = in_cnt_write;
+  assign count_hit[C_READS] = in_cnt_read;
+  assign count_hit[C_INVALID] = in_err_invalid;
+  assign count_hit[C_COMMITS] = jw_cnt_commit;
+  assign count_hit[C_PROG_FAILS] = pt_cnt_prog_fail;
+  assign count_hit[C_RETIRED] = pt_cnt_retire;
+  assign count_hit[C_ABORTS] = pt_cnt_abort;
+  assign count_hit[C_STALE_FWD] = ap_cnt_fwd;
+  assign count_hit[C_STALE_REREAD] = ap_cnt_reread;
+  assign count_hit[C_RING_STALLS] = cs_cnt_ring_stall;
+  assign count_hit[C_GLITCHES] = pw_cnt_glitch;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < COUNTERS; i = i + 1) begin
+        counter[i] <= 32'd0;
+      end
+    end else begin
+      for (i = 0; i < COUNTERS; i = i + 1) begin
+        if (clear_pulse) begin
+          counter[i] <= 32'd0;
+        end else if (count_hit[i]) begin
+          counter[i] <= counter[i] + 32'd1;
+        end
+      end
+    end
+  end
+
+  // Outputs
+  assign cr_intake_en = intake_en;
+  assign cr_apply_pause = apply_pause;
+  assign cr_init = init_pulse;
+  assign cr_replay_start = replay_pulse;
+  assign cr_fatal = fatal;
+  assign cr_l2p_base = {l2p_base_hi, l2p_base_lo, 12'd0};
+  assign cr_jnl_base = {jnl_base_hi, jnl_base_lo, 12'd0};
+  assign cr_head_off = head_off;
+  assign cr_head_seq = {head_seq_hi, head_seq_lo};
+  assign cr_retry_limit = retry_limit;
+  assign cr_debounce = debounce;
+
+  // Unused inputs
+  // PPROT is ignored by this slave.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_inputs = ^pprot;
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

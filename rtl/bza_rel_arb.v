@@ -1,4 +1,4 @@
-// rel arb (interface stub)
+// Release arbiter
 
 module bza_rel_arb (
     clk,
@@ -20,8 +20,8 @@ module bza_rel_arb (
     rel_seq
 );
 
-`include "bza_params.vh"
-`include "bza_defs.vh"
+  `include "bza_params.vh"
+  `include "bza_defs.vh"
 
   input wire clk;
   input wire rst_n;
@@ -41,11 +41,77 @@ module bza_rel_arb (
   output wire [2:0] rel_reason;
   output wire [BZA_SEQ_W-1:0] rel_seq;
 
-  assign ra_ap_rel_ready = 1'b0;
-  assign ra_jw_rel_ready = 1'b0;
-  assign rel_valid = 1'b0;
-  assign rel_ppa = {BZA_PPA_W{1'b0}};
-  assign rel_reason = {3{1'b0}};
-  assign rel_seq = {BZA_SEQ_W{1'b0}};
+  localparam integer REL_BITS = BZA_PPA_W + 3 + BZA_SEQ_W;
+
+  // Port enable
+  reg port_en;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_en <= 1'b0;
+    end else begin
+      port_en <= 1'b1;
+    end
+  end
+
+  // Round robin
+  reg  last_jw;
+  reg  main_valid;
+  reg  skid_valid;
+  wire can = port_en && !skid_valid;
+  assign ra_ap_rel_ready = can && (last_jw || !jw_rel_valid);
+  assign ra_jw_rel_ready = can && (!last_jw || !ap_rel_valid);
+  wire ap_fire = ap_rel_valid && ra_ap_rel_ready;
+  wire jw_fire = jw_rel_valid && ra_jw_rel_ready;
+  wire fire = ap_fire || jw_fire;
+  wire [REL_BITS-1:0] rel_in = jw_fire ? {jw_rel_ppa, jw_rel_reason, jw_rel_seq} :
+      {ap_rel_ppa, ap_rel_reason, ap_rel_seq};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_jw <= 1'b1;
+    end else if (fire) begin
+      last_jw <= jw_fire;
+    end
+  end
+
+  // Output stage
+  reg [REL_BITS-1:0] main_rel;
+  reg [REL_BITS-1:0] skid_rel;
+  wire main_free = !main_valid || rel_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      main_valid <= 1'b0;
+      skid_valid <= 1'b0;
+    end else begin
+      if (main_free) begin
+        if (skid_valid) begin
+          main_valid <= 1'b1;
+          skid_valid <= 1'b0;
+        end else begin
+          main_valid <= fire;
+        end
+      end else if (fire) begin
+        skid_valid <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (main_free) begin
+      if (skid_valid) begin
+        main_rel <= skid_rel;
+      end else if (fire) begin
+        main_rel <= rel_in;
+      end
+    end else if (fire) begin
+      skid_rel <= rel_in;
+    end
+  end
+
+  assign rel_valid = main_valid;
+  assign rel_ppa = main_rel[REL_BITS-1-:BZA_PPA_W];
+  assign rel_reason = main_rel[BZA_SEQ_W+:3];
+  assign rel_seq = main_rel[BZA_SEQ_W-1:0];
 
 endmodule

@@ -1,0 +1,20 @@
+#!/bin/sh
+# Memory port unit test
+set -e
+build=${1:-build/unit/axi_port}
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../../.." && pwd)
+mkdir -p "$build"
+echo "axi_port: building"
+verilator --cc --exe --build --assert --x-assign unique --x-initial unique \
+  -Wno-fatal --Mdir "$build/obj" -j 4 \
+  "$root/rtl/lint/bza_awc.vlt" -I"$root/rtl/include" -CFLAGS "-I$root/dv/model" \
+  "$root/rtl/bza_axi_port.v" "$root/rtl/bza_fifo.v" "$root/rtl/checkers/bza_axi_port_chk.sv" \
+  --top-module bza_axi_port "$here/axi_port_tb.cpp" -o axi_port_tb >"$build/build.log" 2>&1 ||
+  { cat "$build/build.log"; exit 1; }
+status=0
+for seed in 1 2 3; do
+  echo "axi_port: seed $seed"
+  "$build/obj/axi_port_tb" $seed 20000 +verilator+rand+reset+2 +verilator+seed+$seed || status=1
+done
+exit $status

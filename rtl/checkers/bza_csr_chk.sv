@@ -1,0 +1,95 @@
+// CSR block checker
+
+module bza_csr_chk (
+    clk,
+    rst_n,
+    psel,
+    penable,
+    pwrite,
+    pready,
+    prdata,
+    pslverr,
+    cr_init,
+    cr_replay_start,
+    cr_fatal,
+    cr_debounce,
+    log_count,
+    log_overflow,
+    log_clear
+);
+
+  `include "bza_params.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic psel;
+  input logic penable;
+  input logic pwrite;
+  input logic pready;
+  input logic [BZA_APB_DATA_W-1:0] prdata;
+  input logic pslverr;
+  input logic cr_init;
+  input logic cr_replay_start;
+  input logic cr_fatal;
+  input logic [BZA_DEBOUNCE_W-1:0] cr_debounce;
+  input logic [4:0] log_count;
+  input logic log_overflow;
+  input logic log_clear;
+
+  // The checker samples rst_n on the clock to check reset behaviour
+  /* verilator lint_off SYNCASYNCNET */
+
+  // Not ready in reset
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      not_ready_in_reset :
+      assert (!pready && !cr_init && !cr_replay_start && !cr_fatal)
+      else $error("APB ready or a control pulse high in reset");
+    end
+  end
+
+  ready_out_of_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> pready)
+  else $error("PREADY low out of reset");
+
+  // Response only in the access phase
+  error_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> psel && penable)
+  else $error("PSLVERR outside an access phase");
+
+  data_only_on_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prdata != '0 |-> psel && penable && !pwrite && !pslverr)
+  else $error("PRDATA driven outside a read access");
+
+  // Control outputs
+  init_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) cr_init |=> !cr_init)
+  else $error("INIT longer than one cycle");
+
+  replay_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) cr_replay_start |=> !cr_replay_start)
+  else $error("REPLAY_START longer than one cycle");
+
+  fatal_sticky :
+  assert property (@(posedge clk) disable iff (!rst_n) cr_fatal |=> cr_fatal)
+  else $error("FATAL cleared before reset");
+
+  debounce_nonzero :
+  assert property (@(posedge clk) disable iff (!rst_n) cr_debounce != '0)
+  else $error("debounce count is zero");
+
+  // Error log
+  log_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) log_count <= 5'd16)
+  else $error("error log holds %0d entries", log_count);
+
+  overflow_sticky :
+  assert property (@(posedge clk) disable iff (!rst_n) log_overflow && !log_clear |=> log_overflow)
+  else $error("log overflow cleared without ERRLOG_POP");
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+bind bza_csr bza_csr_chk u_csr_chk (.*);
