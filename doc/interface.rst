@@ -259,8 +259,8 @@ different IDs may interleave. An error response on any write (journal or L2P)
 is fatal: the block logs AXI_WRITE_ERROR, sets STATUS.FATAL and IRQ bit 0,
 closes the intake, and waits for reset. An error response on a read of a host
 read gives that read a READ_ERROR completion. An error response on an L2P
-read of the apply engine or of replay is fatal in the same way and is logged
-as AXI_READ_ERROR with host tag 0.
+read of a prefetch, of the apply engine or of replay is fatal in the same way
+and is logged as AXI_READ_ERROR with host tag 0.
 
 The AXI interconnect and the DRAM controller must be reset together with the
 block, because responses to transactions issued before a reset cannot be

@@ -48,6 +48,7 @@ module bza_l2p_read (
     cr_l2p_base,
     pw_freeze,
     rd_err_axi,
+    rd_fatal,
     rd_err_tag
 );
 
@@ -101,6 +102,7 @@ module bza_l2p_read (
   input wire [BZA_AXI_ADDR_W-1:0] cr_l2p_base;
   input wire pw_freeze;
   output wire rd_err_axi;
+  output wire rd_fatal;
   output wire [BZA_HTAG_W-1:0] rd_err_tag;
 
   localparam integer PF_DEPTH = 4;
@@ -533,6 +535,20 @@ module bza_l2p_read (
 
   assign rd_err_axi = err_axi;
   assign rd_err_tag = err_tag;
+
+  // Prefetch read error
+  // A prefetch has no completion to carry the error, and a wrong old PPA
+  // would later be released while mapped, so the error is fatal.
+  reg pf_fatal;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pf_fatal <= 1'b0;
+    end else if (ax_rd_r_valid && !beat_host && (ax_rd_r_resp != BZA_AXI_OKAY)) begin
+      pf_fatal <= 1'b1;
+    end
+  end
+
+  assign rd_fatal = pf_fatal;
 
   // Finished reads in completion order
   wire done_valid;
