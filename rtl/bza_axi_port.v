@@ -54,6 +54,17 @@ module bza_axi_port (
     ap_w_last,
     ax_ap_b_valid,
     ax_ap_b_resp,
+    rp_aw_valid,
+    ax_rp_aw_ready,
+    rp_aw_addr,
+    rp_aw_len,
+    rp_w_valid,
+    ax_rp_w_ready,
+    rp_w_data,
+    rp_w_strb,
+    rp_w_last,
+    ax_rp_b_valid,
+    ax_rp_b_resp,
     axi_awvalid,
     axi_awready,
     axi_awid,
@@ -151,6 +162,17 @@ module bza_axi_port (
   input wire ap_w_last;
   output wire ax_ap_b_valid;
   output wire [1:0] ax_ap_b_resp;
+  input wire rp_aw_valid;
+  output wire ax_rp_aw_ready;
+  input wire [BZA_AXI_ADDR_W-1:0] rp_aw_addr;
+  input wire [BZA_AXI_LEN_W-1:0] rp_aw_len;
+  input wire rp_w_valid;
+  output wire ax_rp_w_ready;
+  input wire [BZA_AXI_DATA_W-1:0] rp_w_data;
+  input wire [BZA_AXI_STRB_W-1:0] rp_w_strb;
+  input wire rp_w_last;
+  output wire ax_rp_b_valid;
+  output wire [1:0] ax_rp_b_resp;
   output wire axi_awvalid;
   input wire axi_awready;
   output wire [BZA_AXI_ID_W-1:0] axi_awid;
@@ -198,8 +220,11 @@ module bza_axi_port (
   localparam [1:0] AXBURST_INCR = 2'b01;
   localparam [3:0] AXCACHE_MODIFIABLE = 4'b0011;
   localparam integer AR_BITS = BZA_AXI_ID_W + BZA_AXI_ADDR_W + BZA_AXI_LEN_W;
-  localparam integer AW_BITS = 1 + BZA_AXI_ADDR_W + BZA_AXI_LEN_W;
+  localparam integer AW_BITS = 2 + BZA_AXI_ADDR_W + BZA_AXI_LEN_W;
   localparam integer W_BITS = BZA_AXI_DATA_W + BZA_AXI_STRB_W + 1;
+  localparam [1:0] WR_JW = 2'd0;
+  localparam [1:0] WR_AP = 2'd1;
+  localparam [1:0] WR_RP = 2'd2;
   localparam [4:0] WR_LIMIT = BZA_AXI_WR_OUTSTANDING[4:0];
 
   integer i;
@@ -464,6 +489,8 @@ module bza_axi_port (
 
   // AW round robin
   // A write counts as outstanding from its arbitration win to its response.
+  // Replay writes only while the other two writers are idle, so it takes
+  // the lowest priority instead of a turn in the round robin.
   reg aw_last_ap;
   reg aw_main_valid;
   reg aw_skid_valid;
@@ -473,19 +500,23 @@ module bza_axi_port (
   wire aw_ap_ready = aw_can && (!aw_last_ap || !jw_aw_valid);
   wire aw_jw_fire = jw_aw_valid && aw_jw_ready;
   wire aw_ap_fire = ap_aw_valid && aw_ap_ready;
-  wire aw_fire = aw_jw_fire || aw_ap_fire;
+  wire aw_rp_ready = aw_can && !jw_aw_valid && !ap_aw_valid;
+  wire aw_rp_fire = rp_aw_valid && aw_rp_ready;
+  wire aw_fire = aw_jw_fire || aw_ap_fire || aw_rp_fire;
 
   assign ax_jw_aw_ready = aw_jw_ready;
   assign ax_ap_aw_ready = aw_ap_ready;
+  assign ax_rp_aw_ready = aw_rp_ready;
 
-  wire [AW_BITS-1:0] aw_in = aw_ap_fire ? {1'b1, ap_aw_addr, ap_aw_len} : {1'b0, jw_aw_addr, jw_aw_len};
+  wire [AW_BITS-1:0] aw_in = aw_ap_fire ? {WR_AP, ap_aw_addr, ap_aw_len} :
+      aw_rp_fire ? {WR_RP, rp_aw_addr, rp_aw_len} : {WR_JW, jw_aw_addr, jw_aw_len};
 
   // AW output stage
   reg [AW_BITS-1:0] aw_main;
   reg [AW_BITS-1:0] aw_skid;
   wire aw_main_free = !aw_main_valid || axi_awready;
   wire aw_issue = aw_main_valid && axi_awready;
-  wire aw_main_ap = aw_main[AW_BITS-1];
+  wire [1:0] aw_main_owner = aw_main[AW_BITS-1-:2];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -522,7 +553,8 @@ module bza_axi_port (
   end
 
   assign axi_awvalid = aw_main_valid;
-  assign axi_awid = aw_main_ap ? BZA_AXI_ID_L2P : BZA_AXI_ID_JOURNAL;
+  assign axi_awid = (aw_main_owner == WR_AP) ? BZA_AXI_ID_L2P :
+      (aw_main_owner == WR_RP) ? BZA_AXI_ID_REPLAY : BZA_AXI_ID_JOURNAL;
   assign axi_awaddr = aw_main[BZA_AXI_LEN_W+:BZA_AXI_ADDR_W];
   assign axi_awlen = aw_main[BZA_AXI_LEN_W-1:0];
   assign axi_awsize = AXSIZE_16B;
@@ -535,22 +567,22 @@ module bza_axi_port (
   // An entry is pushed when AW is issued, so W never leads its address.
   wire word_in_ready;
   wire word_valid;
-  wire word_ap;
+  wire [1:0] word_owner;
   wire word_pop;
   wire [4:0] word_count;
 
   bza_fifo #(
-      .WIDTH(1),
+      .WIDTH(2),
       .DEPTH(BZA_AXI_WR_OUTSTANDING)
   ) u_word_fifo (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(aw_issue),
       .in_ready(word_in_ready),
-      .in_data(aw_main_ap),
+      .in_data(aw_main_owner),
       .out_valid(word_valid),
       .out_ready(word_pop),
-      .out_data(word_ap),
+      .out_data(word_owner),
       .count(word_count)
   );
 
@@ -558,10 +590,13 @@ module bza_axi_port (
   reg  w_main_valid;
   reg  w_skid_valid;
   wire w_can = port_en && !w_skid_valid && word_valid;
-  assign ax_jw_w_ready = w_can && !word_ap;
-  assign ax_ap_w_ready = w_can && word_ap;
-  wire w_fire = (jw_w_valid && ax_jw_w_ready) || (ap_w_valid && ax_ap_w_ready);
-  wire [W_BITS-1:0] w_in = word_ap ? {ap_w_data, ap_w_strb, ap_w_last} :
+  assign ax_jw_w_ready = w_can && (word_owner == WR_JW);
+  assign ax_ap_w_ready = w_can && (word_owner == WR_AP);
+  assign ax_rp_w_ready = w_can && (word_owner == WR_RP);
+  wire w_fire = (jw_w_valid && ax_jw_w_ready) || (ap_w_valid && ax_ap_w_ready) ||
+      (rp_w_valid && ax_rp_w_ready);
+  wire [W_BITS-1:0] w_in = (word_owner == WR_AP) ? {ap_w_data, ap_w_strb, ap_w_last} :
+      (word_owner == WR_RP) ? {rp_w_data, rp_w_strb, rp_w_last} :
       {jw_w_data, {BZA_AXI_STRB_W{1'b1}}, jw_w_last};
   assign word_pop = w_fire && w_in[0];
 
@@ -608,6 +643,7 @@ module bza_axi_port (
   // B routing
   reg b_jw_valid;
   reg b_ap_valid;
+  reg b_rp_valid;
   reg [1:0] b_resp;
   reg wr_err;
   reg [BZA_AXI_ID_W-1:0] wr_err_id;
@@ -619,12 +655,14 @@ module bza_axi_port (
     if (!rst_n) begin
       b_jw_valid <= 1'b0;
       b_ap_valid <= 1'b0;
+      b_rp_valid <= 1'b0;
       b_resp <= BZA_AXI_OKAY;
       wr_err <= 1'b0;
       wr_err_id <= {BZA_AXI_ID_W{1'b0}};
     end else begin
       b_jw_valid <= b_fire && (axi_bid == BZA_AXI_ID_JOURNAL);
       b_ap_valid <= b_fire && (axi_bid == BZA_AXI_ID_L2P);
+      b_rp_valid <= b_fire && (axi_bid == BZA_AXI_ID_REPLAY);
       wr_err <= b_fire && (axi_bresp != BZA_AXI_OKAY);
       if (b_fire) begin
         b_resp <= axi_bresp;
@@ -637,6 +675,8 @@ module bza_axi_port (
   assign ax_ap_b_valid = b_ap_valid;
   assign ax_jw_b_resp = b_resp;
   assign ax_ap_b_resp = b_resp;
+  assign ax_rp_b_valid = b_rp_valid;
+  assign ax_rp_b_resp = b_resp;
   assign ax_wr_err = wr_err;
   assign ax_wr_err_id = wr_err_id;
 

@@ -13,6 +13,11 @@ module bza_rel_arb (
     jw_rel_ppa,
     jw_rel_reason,
     jw_rel_seq,
+    rp_rel_valid,
+    ra_rp_rel_ready,
+    rp_rel_ppa,
+    rp_rel_reason,
+    rp_rel_seq,
     rel_valid,
     rel_ready,
     rel_ppa,
@@ -35,6 +40,11 @@ module bza_rel_arb (
   input wire [BZA_PPA_W-1:0] jw_rel_ppa;
   input wire [2:0] jw_rel_reason;
   input wire [BZA_SEQ_W-1:0] jw_rel_seq;
+  input wire rp_rel_valid;
+  output wire ra_rp_rel_ready;
+  input wire [BZA_PPA_W-1:0] rp_rel_ppa;
+  input wire [2:0] rp_rel_reason;
+  input wire [BZA_SEQ_W-1:0] rp_rel_seq;
   output wire rel_valid;
   input wire rel_ready;
   output wire [BZA_PPA_W-1:0] rel_ppa;
@@ -54,6 +64,8 @@ module bza_rel_arb (
   end
 
   // Round robin
+  // Replay releases only while the other sources are idle, so it takes the
+  // lowest priority.
   reg  last_jw;
   reg  main_valid;
   reg  skid_valid;
@@ -62,14 +74,16 @@ module bza_rel_arb (
   assign ra_jw_rel_ready = can && (!last_jw || !ap_rel_valid);
   wire ap_fire = ap_rel_valid && ra_ap_rel_ready;
   wire jw_fire = jw_rel_valid && ra_jw_rel_ready;
-  wire fire = ap_fire || jw_fire;
+  assign ra_rp_rel_ready = can && !ap_rel_valid && !jw_rel_valid;
+  wire rp_fire = rp_rel_valid && ra_rp_rel_ready;
+  wire fire = ap_fire || jw_fire || rp_fire;
   wire [REL_BITS-1:0] rel_in = jw_fire ? {jw_rel_ppa, jw_rel_reason, jw_rel_seq} :
-      {ap_rel_ppa, ap_rel_reason, ap_rel_seq};
+      rp_fire ? {rp_rel_ppa, rp_rel_reason, rp_rel_seq} : {ap_rel_ppa, ap_rel_reason, ap_rel_seq};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_jw <= 1'b1;
-    end else if (fire) begin
+    end else if (ap_fire || jw_fire) begin
       last_jw <= jw_fire;
     end
   end

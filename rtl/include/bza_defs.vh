@@ -61,6 +61,7 @@ localparam [0:0] BZA_RL_PREFETCH = 1'b1;
 // AXI write IDs and responses
 localparam [3:0] BZA_AXI_ID_JOURNAL = 4'd0;
 localparam [3:0] BZA_AXI_ID_L2P = 4'd1;
+localparam [3:0] BZA_AXI_ID_REPLAY = 4'd2;
 localparam [1:0] BZA_AXI_OKAY = 2'b00;
 localparam [1:0] BZA_AXI_SLVERR = 2'b10;
 localparam [1:0] BZA_AXI_DECERR = 2'b11;

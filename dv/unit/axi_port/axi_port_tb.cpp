@@ -188,6 +188,8 @@ class Bench {
     dut_->jw_w_valid = 0;
     dut_->ap_aw_valid = 0;
     dut_->ap_w_valid = 0;
+    dut_->rp_aw_valid = 0;
+    dut_->rp_w_valid = 0;
     dut_->axi_awready = 0;
     dut_->axi_wready = 0;
     dut_->axi_bvalid = 0;

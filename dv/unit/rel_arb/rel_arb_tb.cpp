@@ -75,6 +75,7 @@ class Bench {
     dut_->rst_n = 0;
     dut_->ap_rel_valid = 0;
     dut_->jw_rel_valid = 0;
+    dut_->rp_rel_valid = 0;
     dut_->rel_ready = 0;
     dut_->eval();
     for (int i = 0; i < cycles; i++) {
