@@ -1,4 +1,4 @@
-// intake (interface stub)
+// Descriptor intake
 
 module bza_intake (
     clk,
@@ -12,6 +12,8 @@ module bza_intake (
     cr_intake_en,
     cr_fatal,
     pw_freeze,
+    cs_reserve_ok,
+    jw_cpl_pending,
     in_cpl_valid,
     ca_in_cpl_ready,
     in_cpl_tag,
@@ -50,8 +52,8 @@ module bza_intake (
     in_err_tag
 );
 
-`include "bza_params.vh"
-`include "bza_defs.vh"
+  `include "bza_params.vh"
+  `include "bza_defs.vh"
 
   input wire clk;
   input wire rst_n;
@@ -64,6 +66,8 @@ module bza_intake (
   input wire cr_intake_en;
   input wire cr_fatal;
   input wire pw_freeze;
+  input wire cs_reserve_ok;
+  input wire [6:0] jw_cpl_pending;
   output wire in_cpl_valid;
   input wire ca_in_cpl_ready;
   output wire [BZA_HTAG_W-1:0] in_cpl_tag;
@@ -101,31 +105,260 @@ module bza_intake (
   output wire in_err_invalid;
   output wire [BZA_HTAG_W-1:0] in_err_tag;
 
-  assign desc_ready = 1'b0;
-  assign in_cpl_valid = 1'b0;
-  assign in_cpl_tag = {BZA_HTAG_W{1'b0}};
-  assign in_cpl_opcode = 1'b0;
-  assign in_cpl_status = {3{1'b0}};
-  assign in_row_pop = 1'b0;
-  assign in_rl_valid = 1'b0;
-  assign in_rl_slot = {BZA_SLOT_W{1'b0}};
-  assign in_rl_chunk = {BZA_CHUNK_W{1'b0}};
-  assign in_rl_mask = {BZA_CHUNK_MUS{1'b0}};
-  assign in_alloc_valid = 1'b0;
-  assign in_alloc_slot = {BZA_SLOT_W{1'b0}};
-  assign in_alloc_lpn = {BZA_LPN_W{1'b0}};
-  assign in_alloc_count = {BZA_COUNT_W{1'b0}};
-  assign in_alloc_mask = {BZA_CHUNK_MUS{1'b0}};
-  assign in_alloc_tag = {BZA_HTAG_W{1'b0}};
-  assign in_alloc_rows = {BZA_ROWLIST_W{1'b0}};
-  assign in_rd_valid = 1'b0;
-  assign in_rd_tag = {BZA_HTAG_W{1'b0}};
-  assign in_rd_lpn = {BZA_LPN_W{1'b0}};
-  assign in_rd_count = {BZA_COUNT_W{1'b0}};
-  assign in_slots_used = {7{1'b0}};
-  assign in_cnt_write = 1'b0;
-  assign in_cnt_read = 1'b0;
-  assign in_err_invalid = 1'b0;
-  assign in_err_tag = {BZA_HTAG_W{1'b0}};
+  localparam [1:0] KIND_INVALID = 2'd0;
+  localparam [1:0] KIND_READ = 2'd1;
+  localparam [1:0] KIND_WRITE = 2'd2;
+  localparam integer DESC_W = 1 + BZA_HTAG_W + BZA_LPN_W + BZA_COUNT_W;
+  localparam [6:0] CHUNK_END = BZA_CHUNK_MUS[6:0];
+
+  // Descriptor queue
+  // Open only while the ring keeps the full summary reserve
+  // After a power failure the summary may have used the reserve. Intake stays
+  // closed until firmware moves the head, so the next summary always fits.
+  wire accept_en = cr_intake_en && !cr_fatal && !pw_freeze && cs_reserve_ok;
+  wire queue_ready;
+  wire head_valid;
+  wire head_take;
+  wire [DESC_W-1:0] head_data;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The two-entry queue only decouples desc_ready from the stage behind it.
+  wire [1:0] queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bza_fifo #(
+      .WIDTH(DESC_W),
+      .DEPTH(2)
+  ) u_desc_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(desc_valid && accept_en),
+      .in_ready(queue_ready),
+      .in_data({desc_opcode, desc_tag, desc_lpn, desc_count}),
+      .out_valid(head_valid),
+      .out_ready(head_take),
+      .out_data(head_data),
+      .count(queue_count)
+  );
+
+  assign desc_ready = queue_ready && accept_en;
+
+  // Check the head descriptor
+  wire head_opcode = head_data[DESC_W-1];
+  wire [BZA_HTAG_W-1:0] head_tag = head_data[BZA_LPN_W+BZA_COUNT_W+:BZA_HTAG_W];
+  wire [BZA_LPN_W-1:0] head_lpn = head_data[BZA_COUNT_W+:BZA_LPN_W];
+  wire [BZA_COUNT_W-1:0] head_count = head_data[BZA_COUNT_W-1:0];
+  wire [6:0] head_end = {2'b00, head_lpn[BZA_MU_OFF_W-1:0]} + {1'b0, head_count};
+  wire [BZA_GROUP_W-1:0] head_last_group = head_end[BZA_MU_OFF_W-1:2] -
+      {{(BZA_GROUP_W - 1) {1'b0}}, head_end[1:0] == 2'b00};
+  wire head_invalid = (head_count == {BZA_COUNT_W{1'b0}}) || (head_end > CHUNK_END);
+  reg [BZA_CHUNK_MUS-1:0] head_mask;
+
+  integer unit;
+  always @(*) begin
+    for (unit = 0; unit < BZA_CHUNK_MUS; unit = unit + 1) begin
+      head_mask[unit] = ({2'b00, head_lpn[BZA_MU_OFF_W-1:0]} <= unit[6:0]) &&
+          (head_end > unit[6:0]);
+    end
+  end
+
+  // Command stage
+  reg cmd_valid;
+  reg [1:0] cmd_kind;
+  reg cmd_opcode;
+  reg [BZA_HTAG_W-1:0] cmd_tag;
+  reg [BZA_LPN_W-1:0] cmd_lpn;
+  reg [BZA_COUNT_W-1:0] cmd_count;
+  reg [BZA_CHUNK_MUS-1:0] cmd_mask;
+  reg [BZA_GROUP_W-1:0] cmd_group;
+  reg [BZA_GROUP_W-1:0] cmd_last_group;
+  reg cmd_rows_done;
+  reg [BZA_ROW_W-1:0] cmd_rows[0:BZA_GROUPS-1];
+
+  wire cpl_fire = in_cpl_valid && ca_in_cpl_ready;
+  wire rd_fire = in_rd_valid && rd_in_ready;
+  wire alloc_fire = in_rl_valid && rl_in_ready;
+  wire cmd_finish = cpl_fire || rd_fire || alloc_fire;
+  assign head_take = head_valid && (!cmd_valid || cmd_finish);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_valid <= 1'b0;
+      cmd_kind  <= KIND_INVALID;
+    end else if (head_take) begin
+      cmd_valid <= 1'b1;
+      cmd_kind  <= head_invalid ? KIND_INVALID : (head_opcode == BZA_OP_READ) ? KIND_READ : KIND_WRITE;
+    end else if (cmd_finish) begin
+      cmd_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (head_take) begin
+      cmd_opcode <= head_opcode;
+      cmd_tag <= head_tag;
+      cmd_lpn <= head_lpn;
+      cmd_count <= head_count;
+      cmd_mask <= head_mask;
+      cmd_last_group <= head_last_group;
+    end
+  end
+
+  // Pop one row per touched group
+  wire cmd_write = cmd_valid && (cmd_kind == KIND_WRITE);
+  // Keep room for every completion
+  // Each slot posts one completion, and the journal writer's completion queue
+  // holds 64. A write starts only while the slots in use plus the queued
+  // completions are below 64, so the queue cannot overflow when the host
+  // stops taking completions and slots are reused.
+  wire [7:0] cpl_claims = {1'b0, in_slots_used} + {1'b0, jw_cpl_pending};
+  wire cpl_room = (cpl_claims < BZA_SLOTS[7:0]);
+
+  assign in_row_pop = cmd_write && !cmd_rows_done && sm_row_avail && cpl_room && !pw_freeze;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_rows_done <= 1'b0;
+      cmd_group <= {BZA_GROUP_W{1'b0}};
+    end else if (head_take) begin
+      cmd_rows_done <= 1'b0;
+      cmd_group <= head_lpn[BZA_MU_OFF_W-1:2];
+    end else if (in_row_pop) begin
+      cmd_rows_done <= (cmd_group == cmd_last_group);
+      cmd_group <= cmd_group + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (in_row_pop) begin
+      cmd_rows[cmd_group] <= sm_row_head;
+    end
+  end
+
+  // Slot busy vector
+  reg [BZA_SLOTS-1:0] slot_busy;
+  reg [BZA_SLOTS-1:0] slot_busy_next;
+  reg slot_avail;
+  reg [BZA_SLOT_W-1:0] slot_free;
+  reg [BZA_SLOT_W-1:0] first_free;
+  reg first_found;
+
+  integer slot;
+  always @(*) begin
+    slot_busy_next = slot_busy;
+    if (ap_slot_free_valid) begin
+      slot_busy_next[ap_slot_free_slot] = 1'b0;
+    end
+    if (jw_slot_free_valid) begin
+      slot_busy_next[jw_slot_free_slot] = 1'b0;
+    end
+    if (alloc_fire) begin
+      slot_busy_next[slot_free] = 1'b1;
+    end
+  end
+
+  // Find the first free slot
+  // The choice is held while a lock request waits, so the request stays
+  // stable when another slot frees up.
+  always @(*) begin
+    first_free  = {BZA_SLOT_W{1'b0}};
+    first_found = 1'b0;
+    for (slot = BZA_SLOTS - 1; slot >= 0; slot = slot - 1) begin
+      if (!slot_busy_next[slot]) begin
+        first_free  = slot[BZA_SLOT_W-1:0];
+        first_found = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_busy  <= {BZA_SLOTS{1'b0}};
+      slot_avail <= 1'b0;
+      slot_free  <= {BZA_SLOT_W{1'b0}};
+    end else begin
+      slot_busy <= slot_busy_next;
+      if (!in_rl_valid || alloc_fire) begin
+        slot_avail <= first_found;
+        slot_free  <= first_free;
+      end
+    end
+  end
+
+  // Count slots in use
+  reg  [6:0] slots_used;
+  wire [6:0] slots_gain = {6'd0, alloc_fire};
+  wire [6:0] slots_loss = {6'd0, ap_slot_free_valid} + {6'd0, jw_slot_free_valid};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slots_used <= 7'd0;
+    end else begin
+      slots_used <= slots_used + slots_gain - slots_loss;
+    end
+  end
+
+  assign in_slots_used = slots_used;
+
+  // Request the range lock
+  assign in_rl_valid = cmd_write && cmd_rows_done && slot_avail && pt_job_ready &&
+      rd_pf_ready && !pw_freeze;
+  assign in_rl_slot = slot_free;
+  assign in_rl_chunk = cmd_lpn[BZA_LPN_W-1:BZA_MU_OFF_W];
+  assign in_rl_mask = cmd_mask;
+
+  // Broadcast the allocation
+  genvar group;
+  generate
+    for (group = 0; group < BZA_GROUPS; group = group + 1) begin : g_rows
+      assign in_alloc_rows[BZA_ROW_W*group+:BZA_ROW_W] = cmd_rows[group];
+    end
+  endgenerate
+
+  assign in_alloc_valid = alloc_fire;
+  assign in_alloc_slot = slot_free;
+  assign in_alloc_lpn = cmd_lpn;
+  assign in_alloc_count = cmd_count;
+  assign in_alloc_mask = cmd_mask;
+  assign in_alloc_tag = cmd_tag;
+
+  // Hand reads on
+  assign in_rd_valid = cmd_valid && (cmd_kind == KIND_READ) && !pw_freeze;
+  assign in_rd_tag = cmd_tag;
+  assign in_rd_lpn = cmd_lpn;
+  assign in_rd_count = cmd_count;
+
+  // Refuse invalid descriptors
+  assign in_cpl_valid = cmd_valid && (cmd_kind == KIND_INVALID) && !pw_freeze;
+  assign in_cpl_tag = cmd_tag;
+  assign in_cpl_opcode = cmd_opcode;
+  assign in_cpl_status = BZA_CPL_INVALID;
+
+  // Event pulses
+  reg cnt_write_q;
+  reg cnt_read_q;
+  reg err_invalid_q;
+  reg [BZA_HTAG_W-1:0] err_tag_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_write_q <= 1'b0;
+      cnt_read_q <= 1'b0;
+      err_invalid_q <= 1'b0;
+      err_tag_q <= {BZA_HTAG_W{1'b0}};
+    end else begin
+      cnt_write_q <= alloc_fire;
+      cnt_read_q <= rd_fire;
+      err_invalid_q <= head_take && head_invalid;
+      if (head_take && head_invalid) begin
+        err_tag_q <= head_tag;
+      end
+    end
+  end
+
+  assign in_cnt_write = cnt_write_q;
+  assign in_cnt_read = cnt_read_q;
+  assign in_err_invalid = err_invalid_q;
+  assign in_err_tag = err_tag_q;
 
 endmodule

@@ -1,4 +1,4 @@
-// shadow map (interface stub)
+// Shadow map
 
 module bza_shadow_map (
     clk,
@@ -31,6 +31,7 @@ module bza_shadow_map (
     jw_sm_new_rd_row,
     sm_jw_new_rd_data_valid,
     sm_jw_new_rd_data,
+    sm_jw_new_rd_state,
     ap_sm_new_rd_valid,
     sm_ap_new_rd_ready,
     ap_sm_new_rd_row,
@@ -51,8 +52,8 @@ module bza_shadow_map (
     pt_sm_cpl_pass
 );
 
-`include "bza_params.vh"
-`include "bza_defs.vh"
+  `include "bza_params.vh"
+  `include "bza_defs.vh"
 
   input wire clk;
   input wire rst_n;
@@ -84,6 +85,7 @@ module bza_shadow_map (
   input wire [BZA_ROW_W-1:0] jw_sm_new_rd_row;
   output wire sm_jw_new_rd_data_valid;
   output wire [BZA_ROW_BITS-1:0] sm_jw_new_rd_data;
+  output wire [2*BZA_LANES-1:0] sm_jw_new_rd_state;
   input wire ap_sm_new_rd_valid;
   output wire sm_ap_new_rd_ready;
   input wire [BZA_ROW_W-1:0] ap_sm_new_rd_row;
@@ -103,21 +105,225 @@ module bza_shadow_map (
   input wire [BZA_PTAG_W-1:0] pt_sm_cpl_tag;
   input wire pt_sm_cpl_pass;
 
-  assign sm_row_avail = 1'b0;
-  assign sm_row_head = {BZA_ROW_W{1'b0}};
-  assign sm_err_dfree = 1'b0;
-  assign sm_err_dfree_row = {BZA_ROW_W{1'b0}};
-  assign sm_rows_free = {BZA_ROWCNT_W{1'b0}};
-  assign sm_jw_rows = {BZA_ROWLIST_W{1'b0}};
-  assign sm_ap_rows = {BZA_ROWLIST_W{1'b0}};
-  assign sm_jw_new_rd_ready = 1'b0;
-  assign sm_jw_new_rd_data_valid = 1'b0;
-  assign sm_jw_new_rd_data = {BZA_ROW_BITS{1'b0}};
-  assign sm_ap_new_rd_ready = 1'b0;
-  assign sm_ap_new_rd_data_valid = 1'b0;
-  assign sm_ap_new_rd_data = {BZA_ROW_BITS{1'b0}};
-  assign sm_ap_old_rd_data_valid = 1'b0;
-  assign sm_ap_old_rd_data = {BZA_ROW_BITS{1'b0}};
-  assign sm_pt_lookup_state = {2{1'b0}};
+  parameter integer ROWS = BZA_ROWS;
+  localparam integer ENTRIES = ROWS * BZA_LANES;
+  localparam integer ROW_ADDR_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam [BZA_ROWCNT_W-1:0] ROWS_V = ROWS[BZA_ROWCNT_W-1:0];
+  localparam [BZA_PTAG_W:0] ENTRIES_V = ENTRIES[BZA_PTAG_W:0];
+
+  // Row free list
+  wire clear_a_valid;
+  wire clear_b_valid;
+  wire [BZA_ROW_W-1:0] clear_a_row;
+  wire [BZA_ROW_W-1:0] clear_b_row;
+
+  bza_sm_free_list #(
+      .ROWS(ROWS)
+  ) u_free_list (
+      .clk(clk),
+      .rst_n(rst_n),
+      .row_avail(sm_row_avail),
+      .row_head(sm_row_head),
+      .row_pop(in_row_pop),
+      .free_a_valid(ap_row_free_valid),
+      .free_a_row(ap_row_free_row),
+      .free_b_valid(jw_row_free_valid),
+      .free_b_row(jw_row_free_row),
+      .clear_a_valid(clear_a_valid),
+      .clear_a_row(clear_a_row),
+      .clear_b_valid(clear_b_valid),
+      .clear_b_row(clear_b_row),
+      .err_dfree(sm_err_dfree),
+      .err_dfree_row(sm_err_dfree_row),
+      .rows_free(sm_rows_free)
+  );
+
+  // Entry states
+  // A freed row returns all four entries to free. A completion can only meet
+  // a programming entry and a new PPA a free or failed one, so the writers
+  // never target one entry together. The priority below is only a tiebreak.
+  reg [2*ENTRIES-1:0] state_q;
+  wire [BZA_PTAG_W-1:0] new_wr_tag = {pt_sm_new_wr_row, pt_sm_new_wr_lane};
+  wire [1:0] cpl_state = pt_sm_cpl_pass ? BZA_ENT_PROGRAMMED : BZA_ENT_FAILED;
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_entry
+      localparam [BZA_PTAG_W-1:0] TAG = entry[BZA_PTAG_W-1:0];
+      localparam [BZA_ROW_W-1:0] ROW = TAG[BZA_PTAG_W-1:2];
+      wire clear_hit = (clear_a_valid && (clear_a_row == ROW)) ||
+          (clear_b_valid && (clear_b_row == ROW));
+      wire cpl_hit = pt_sm_cpl_valid && (pt_sm_cpl_tag == TAG);
+      wire new_hit = pt_sm_new_wr_valid && (new_wr_tag == TAG);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          state_q[2*entry+:2] <= BZA_ENT_FREE;
+        end else if (clear_hit) begin
+          state_q[2*entry+:2] <= BZA_ENT_FREE;
+        end else if (cpl_hit) begin
+          state_q[2*entry+:2] <= cpl_state;
+        end else if (new_hit) begin
+          state_q[2*entry+:2] <= BZA_ENT_PROGRAMMING;
+        end
+      end
+    end
+  endgenerate
+
+  // Look up one entry for the tracker
+  reg [1:0] lookup_q;
+  wire lookup_in_range = ({1'b0, pt_sm_lookup_tag} < ENTRIES_V);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_q <= BZA_ENT_FREE;
+    end else if (pt_sm_lookup_valid) begin
+      lookup_q <= lookup_in_range ? state_q[2*pt_sm_lookup_tag+:2] : BZA_ENT_FREE;
+    end
+  end
+
+  assign sm_pt_lookup_state = lookup_q;
+
+  // Arbitrate the new-PPA read port
+  reg prefer_ap;
+  assign sm_jw_new_rd_ready = rst_n && (!ap_sm_new_rd_valid || !prefer_ap);
+  assign sm_ap_new_rd_ready = rst_n && (!jw_sm_new_rd_valid || prefer_ap);
+  wire jw_new_take = jw_sm_new_rd_valid && sm_jw_new_rd_ready;
+  wire ap_new_take = ap_sm_new_rd_valid && sm_ap_new_rd_ready;
+  wire [BZA_ROW_W-1:0] new_rd_row = jw_new_take ? jw_sm_new_rd_row : ap_sm_new_rd_row;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prefer_ap <= 1'b0;
+    end else if (jw_new_take || ap_new_take) begin
+      prefer_ap <= jw_new_take;
+    end
+  end
+
+  // Sample which lanes hold a live PPA
+  // A lane reads as unmapped unless its entry is programming or programmed.
+  // Unissued lanes keep whatever a former owner left, and a failed lane still
+  // holds a PPA that is already in the retire queue.
+  reg [BZA_LANES-1:0] new_live_q;
+  reg [2*BZA_LANES-1:0] new_state_q;
+  reg jw_new_data_q;
+  reg ap_new_data_q;
+  wire new_rd_in_range = ({1'b0, new_rd_row} < ROWS_V);
+  wire [2*BZA_LANES-1:0] new_rd_states = new_rd_in_range ?
+      state_q[2*BZA_LANES*new_rd_row+:2*BZA_LANES] : {BZA_LANES{BZA_ENT_FREE}};
+
+  integer lane;
+  always @(posedge clk) begin
+    if (jw_new_take || ap_new_take) begin
+      new_state_q <= new_rd_states;
+      for (lane = 0; lane < BZA_LANES; lane = lane + 1) begin
+        new_live_q[lane] <= (new_rd_states[2*lane+:2] == BZA_ENT_PROGRAMMING) ||
+            (new_rd_states[2*lane+:2] == BZA_ENT_PROGRAMMED);
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      jw_new_data_q <= 1'b0;
+      ap_new_data_q <= 1'b0;
+    end else begin
+      jw_new_data_q <= jw_new_take;
+      ap_new_data_q <= ap_new_take;
+    end
+  end
+
+  // New-PPA array
+  wire [BZA_ROW_BITS-1:0] new_rd_raw;
+  reg  [BZA_ROW_BITS-1:0] new_rd_masked;
+
+  bza_ram_1r1w #(
+      .DEPTH(ROWS),
+      .WIDTH(BZA_ROW_BITS),
+      .LANES(BZA_LANES)
+  ) u_new_ram (
+      .clk(clk),
+      .wr_en(pt_sm_new_wr_valid),
+      .wr_addr(pt_sm_new_wr_row[ROW_ADDR_W-1:0]),
+      .wr_lane_en(4'b0001 << pt_sm_new_wr_lane),
+      .wr_data({BZA_LANES{pt_sm_new_wr_ppa}}),
+      .rd_en(jw_new_take || ap_new_take),
+      .rd_addr(new_rd_row[ROW_ADDR_W-1:0]),
+      .rd_data(new_rd_raw)
+  );
+
+  always @(*) begin
+    for (lane = 0; lane < BZA_LANES; lane = lane + 1) begin
+      new_rd_masked[BZA_PPA_W*lane+:BZA_PPA_W] = new_live_q[lane] ?
+          new_rd_raw[BZA_PPA_W*lane+:BZA_PPA_W] : BZA_PPA_NONE;
+    end
+  end
+
+  assign sm_jw_new_rd_data_valid = jw_new_data_q;
+  assign sm_ap_new_rd_data_valid = ap_new_data_q;
+  assign sm_jw_new_rd_data = new_rd_masked;
+  assign sm_jw_new_rd_state = new_state_q;
+  assign sm_ap_new_rd_data = new_rd_masked;
+
+  // Old-PPA array
+  reg old_data_q;
+
+  bza_ram_1r1w #(
+      .DEPTH(ROWS),
+      .WIDTH(BZA_ROW_BITS),
+      .LANES(BZA_LANES)
+  ) u_old_ram (
+      .clk(clk),
+      .wr_en(rd_sm_old_wr_valid),
+      .wr_addr(rd_sm_old_wr_row[ROW_ADDR_W-1:0]),
+      .wr_lane_en({BZA_LANES{1'b1}}),
+      .wr_data(rd_sm_old_wr_data),
+      .rd_en(ap_sm_old_rd_valid),
+      .rd_addr(ap_sm_old_rd_row[ROW_ADDR_W-1:0]),
+      .rd_data(sm_ap_old_rd_data)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      old_data_q <= 1'b0;
+    end else begin
+      old_data_q <= ap_sm_old_rd_valid;
+    end
+  end
+
+  assign sm_ap_old_rd_data_valid = old_data_q;
+
+  // Slot row table
+  // Two copies are written together to give the journal writer and the apply
+  // engine a read port each.
+  bza_ram_1r1w #(
+      .DEPTH(BZA_SLOTS),
+      .WIDTH(BZA_ROWLIST_W),
+      .LANES(1)
+  ) u_rows_jw (
+      .clk(clk),
+      .wr_en(in_alloc_valid),
+      .wr_addr(in_alloc_slot),
+      .wr_lane_en(1'b1),
+      .wr_data(in_alloc_rows),
+      .rd_en(jw_sm_rows_rd_valid),
+      .rd_addr(jw_sm_rows_rd_slot),
+      .rd_data(sm_jw_rows)
+  );
+
+  bza_ram_1r1w #(
+      .DEPTH(BZA_SLOTS),
+      .WIDTH(BZA_ROWLIST_W),
+      .LANES(1)
+  ) u_rows_ap (
+      .clk(clk),
+      .wr_en(in_alloc_valid),
+      .wr_addr(in_alloc_slot),
+      .wr_lane_en(1'b1),
+      .wr_data(in_alloc_rows),
+      .rd_en(ap_sm_rows_rd_valid),
+      .rd_addr(ap_sm_rows_rd_slot),
+      .rd_data(sm_ap_rows)
+  );
 
 endmodule

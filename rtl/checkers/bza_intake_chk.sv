@@ -1,0 +1,154 @@
+// Intake checker
+
+module bza_intake_chk (
+    clk,
+    rst_n,
+    desc_ready,
+    cr_intake_en,
+    cr_fatal,
+    pw_freeze,
+    in_cpl_valid,
+    ca_in_cpl_ready,
+    in_cpl_tag,
+    in_cpl_opcode,
+    in_cpl_status,
+    in_rd_valid,
+    rd_in_ready,
+    in_rd_tag,
+    in_rd_lpn,
+    in_rd_count,
+    in_rl_valid,
+    rl_in_ready,
+    in_rl_slot,
+    in_rl_chunk,
+    in_rl_mask,
+    pt_job_ready,
+    rd_pf_ready,
+    sm_row_avail,
+    in_row_pop,
+    in_alloc_valid,
+    in_alloc_slot,
+    in_alloc_lpn,
+    in_alloc_count,
+    in_alloc_mask,
+    ap_slot_free_valid,
+    ap_slot_free_slot,
+    jw_slot_free_valid,
+    jw_slot_free_slot,
+    slot_busy,
+    in_slots_used
+);
+
+  `include "bza_params.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic desc_ready;
+  input logic cr_intake_en;
+  input logic cr_fatal;
+  input logic pw_freeze;
+  input logic in_cpl_valid;
+  input logic ca_in_cpl_ready;
+  input logic [BZA_HTAG_W-1:0] in_cpl_tag;
+  input logic in_cpl_opcode;
+  input logic [2:0] in_cpl_status;
+  input logic in_rd_valid;
+  input logic rd_in_ready;
+  input logic [BZA_HTAG_W-1:0] in_rd_tag;
+  input logic [BZA_LPN_W-1:0] in_rd_lpn;
+  input logic [BZA_COUNT_W-1:0] in_rd_count;
+  input logic in_rl_valid;
+  input logic rl_in_ready;
+  input logic [BZA_SLOT_W-1:0] in_rl_slot;
+  input logic [BZA_CHUNK_W-1:0] in_rl_chunk;
+  input logic [BZA_CHUNK_MUS-1:0] in_rl_mask;
+  input logic pt_job_ready;
+  input logic rd_pf_ready;
+  input logic sm_row_avail;
+  input logic in_row_pop;
+  input logic in_alloc_valid;
+  input logic [BZA_SLOT_W-1:0] in_alloc_slot;
+  input logic [BZA_LPN_W-1:0] in_alloc_lpn;
+  input logic [BZA_COUNT_W-1:0] in_alloc_count;
+  input logic [BZA_CHUNK_MUS-1:0] in_alloc_mask;
+  input logic ap_slot_free_valid;
+  input logic [BZA_SLOT_W-1:0] ap_slot_free_slot;
+  input logic jw_slot_free_valid;
+  input logic [BZA_SLOT_W-1:0] jw_slot_free_slot;
+  input logic [BZA_SLOTS-1:0] slot_busy;
+  input logic [6:0] in_slots_used;
+
+  // The disable conditions sample rst_n on the clock
+  /* verilator lint_off SYNCASYNCNET */
+
+  // Descriptor port
+  closed_when_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_ready |-> cr_intake_en && !cr_fatal && !pw_freeze)
+  else $error("descriptor accepted while intake is closed");
+
+  // Output streams hold until taken
+  // The freeze may withdraw a request, because nothing is handed on after it.
+  completion_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || pw_freeze)
+      in_cpl_valid && !ca_in_cpl_ready |=> in_cpl_valid &&
+      $stable(
+      {in_cpl_tag, in_cpl_opcode, in_cpl_status}
+  ))
+  else $error("completion withdrawn or changed before it was taken");
+
+  read_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || pw_freeze)
+      in_rd_valid && !rd_in_ready |=> in_rd_valid && $stable(
+      {in_rd_tag, in_rd_lpn, in_rd_count}
+  ))
+  else $error("read withdrawn or changed before it was taken");
+
+  lock_request_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || pw_freeze)
+      in_rl_valid && !rl_in_ready |=> in_rl_valid &&
+      $stable(
+      {in_rl_slot, in_rl_chunk, in_rl_mask}
+  ))
+  else $error("range lock request withdrawn or changed before it was taken");
+
+  lock_request_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n) in_rl_valid |-> pt_job_ready && rd_pf_ready)
+  else $error("allocation requested without tracker or prefetch room");
+
+  // Rows and slots
+  row_pop_when_available :
+  assert property (@(posedge clk) disable iff (!rst_n) in_row_pop |-> sm_row_avail)
+  else $error("row popped from an empty free list");
+
+  allocated_slot_was_free :
+  assert property (@(posedge clk) disable iff (!rst_n) in_alloc_valid |-> !slot_busy[in_alloc_slot])
+  else $error("slot %0d allocated while busy", in_alloc_slot);
+
+  mask_matches_count :
+  assert property (@(posedge clk) disable iff (!rst_n) in_alloc_valid |-> $countones(
+      in_alloc_mask
+  ) == int'(in_alloc_count) && in_alloc_mask[in_alloc_lpn[BZA_MU_OFF_W-1:0]] &&
+      in_alloc_lpn[BZA_LPN_W-1:BZA_MU_OFF_W] == in_rl_chunk)
+  else $error("allocation mask or chunk disagrees with LPN and count");
+
+  applied_slot_was_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ap_slot_free_valid |-> slot_busy[ap_slot_free_slot])
+  else $error("apply freed idle slot %0d", ap_slot_free_slot);
+
+  rolled_back_slot_was_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jw_slot_free_valid |-> slot_busy[jw_slot_free_slot] &&
+      !(ap_slot_free_valid && ap_slot_free_slot == jw_slot_free_slot))
+  else $error("journal writer freed idle slot %0d", jw_slot_free_slot);
+
+  slot_count_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(in_slots_used) == $countones(slot_busy))
+  else $error("slots in use %0d disagree with the busy vector", in_slots_used);
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+bind bza_intake bza_intake_chk u_intake_chk (.*);

@@ -1,0 +1,137 @@
+// Shadow map checker
+
+module bza_shadow_map_chk (
+    clk,
+    rst_n,
+    sm_row_avail,
+    sm_row_head,
+    in_row_pop,
+    sm_rows_free,
+    allocated,
+    bank_a_push,
+    bank_a_ready,
+    bank_b_push,
+    bank_b_ready,
+    jw_new_take,
+    ap_new_take,
+    pt_sm_new_wr_valid,
+    pt_sm_new_wr_row,
+    pt_sm_new_wr_lane,
+    pt_sm_cpl_valid,
+    pt_sm_cpl_tag,
+    state_q
+);
+
+  `include "bza_params.vh"
+  `include "bza_defs.vh"
+
+  parameter integer ROWS = BZA_ROWS;
+
+  input logic clk;
+  input logic rst_n;
+  input logic sm_row_avail;
+  input logic [BZA_ROW_W-1:0] sm_row_head;
+  input logic in_row_pop;
+  input logic [BZA_ROWCNT_W-1:0] sm_rows_free;
+  input logic [ROWS-1:0] allocated;
+  input logic bank_a_push;
+  input logic bank_a_ready;
+  input logic bank_b_push;
+  input logic bank_b_ready;
+  input logic jw_new_take;
+  input logic ap_new_take;
+  input logic pt_sm_new_wr_valid;
+  input logic [BZA_ROW_W-1:0] pt_sm_new_wr_row;
+  input logic [1:0] pt_sm_new_wr_lane;
+  input logic pt_sm_cpl_valid;
+  input logic [BZA_PTAG_W-1:0] pt_sm_cpl_tag;
+  input logic [2*BZA_LANES*ROWS-1:0] state_q;
+
+  // The disable conditions sample rst_n on the clock
+  /* verilator lint_off SYNCASYNCNET */
+
+  function automatic logic [1:0] entry_state(input logic [BZA_PTAG_W-1:0] tag);
+    return state_q[2*tag+:2];
+  endfunction
+
+  // Row allocation
+  row_pop_when_available :
+  assert property (@(posedge clk) disable iff (!rst_n) in_row_pop |-> sm_row_avail)
+  else $error("row popped from an empty free list");
+
+  row_never_allocated_twice :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_row_pop && sm_row_avail |-> !allocated[sm_row_head])
+  else $error("row %0d allocated twice", sm_row_head);
+
+  free_count_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sm_rows_free == BZA_ROWCNT_W'(ROWS - $countones(
+      allocated
+  )))
+  else $error("free row count %0d disagrees with allocated bits", sm_rows_free);
+
+  // Free list banks
+  bank_a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_a_push |-> bank_a_ready)
+  else $error("free list bank A overflow");
+
+  bank_b_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_b_push |-> bank_b_ready)
+  else $error("free list bank B overflow");
+
+  // New-PPA read port
+  one_new_read_per_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) !(jw_new_take && ap_new_take))
+  else $error("two new-PPA reads accepted in one cycle");
+
+  // Entry state writers
+  new_write_to_allocated_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pt_sm_new_wr_valid |-> allocated[pt_sm_new_wr_row])
+  else $error("new PPA written to free row %0d", pt_sm_new_wr_row);
+
+  new_write_to_idle_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) pt_sm_new_wr_valid |-> !(entry_state(
+      {pt_sm_new_wr_row, pt_sm_new_wr_lane}
+  ) inside {BZA_ENT_PROGRAMMING, BZA_ENT_PROGRAMMED}))
+  else $error("new PPA written over a live entry");
+
+  completion_to_programming_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) pt_sm_cpl_valid |-> entry_state(
+      pt_sm_cpl_tag
+  ) == BZA_ENT_PROGRAMMING)
+  else $error("completion for entry %0d that is not programming", pt_sm_cpl_tag);
+
+  writers_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pt_sm_new_wr_valid && pt_sm_cpl_valid |-> {pt_sm_new_wr_row, pt_sm_new_wr_lane} != pt_sm_cpl_tag)
+  else $error("two state writes to one entry");
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+bind bza_shadow_map bza_shadow_map_chk #(
+    .ROWS(ROWS)
+) u_shadow_map_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .sm_row_avail(sm_row_avail),
+    .sm_row_head(sm_row_head),
+    .in_row_pop(in_row_pop),
+    .sm_rows_free(sm_rows_free),
+    .allocated(u_free_list.allocated),
+    .bank_a_push(u_free_list.a_ok),
+    .bank_a_ready(u_free_list.bank_a_ready),
+    .bank_b_push(u_free_list.b_ok),
+    .bank_b_ready(u_free_list.bank_b_ready),
+    .jw_new_take(jw_new_take),
+    .ap_new_take(ap_new_take),
+    .pt_sm_new_wr_valid(pt_sm_new_wr_valid),
+    .pt_sm_new_wr_row(pt_sm_new_wr_row),
+    .pt_sm_new_wr_lane(pt_sm_new_wr_lane),
+    .pt_sm_cpl_valid(pt_sm_cpl_valid),
+    .pt_sm_cpl_tag(pt_sm_cpl_tag),
+    .state_q(state_q)
+);
