@@ -25,20 +25,38 @@ module bza_journal_wr_chk (
     jw_ap_seq,
     cr_head_seq,
     cr_init,
+    rp_init_valid,
+    rp_stop_seq,
     jw_durable_seq,
     jw_fatal,
     cs_jw_valid,
     recq_in_ready,
     recq_out_valid,
-    beat_push,
-    burst_end,
+    push_valid,
+    push_burst_end,
     wq_in_ready,
     awq_in_ready,
-    durable_commit_q,
-    cplq_in_ready
+    cpl_push,
+    cplq_in_ready,
+    job_push,
+    jobq_in_ready,
+    durable_q,
+    durable_seq_q,
+    jw_rel_valid,
+    ra_jw_rel_ready,
+    jw_rel_ppa,
+    jw_rel_reason,
+    jw_rel_seq,
+    jw_pt_retire_pop_valid,
+    jw_pt_retire_pop_cnt,
+    jw_slot_free_valid,
+    pw_freeze,
+    jw_idle,
+    jw_summary_done
 );
 
   `include "bza_params.vh"
+  `include "bza_defs.vh"
 
   input logic clk;
   input logic rst_n;
@@ -64,17 +82,34 @@ module bza_journal_wr_chk (
   input logic [BZA_SEQ_W-1:0] jw_ap_seq;
   input logic [BZA_SEQ_W-1:0] cr_head_seq;
   input logic cr_init;
+  input logic rp_init_valid;
+  input logic [BZA_SEQ_W-1:0] rp_stop_seq;
   input logic [BZA_SEQ_W-1:0] jw_durable_seq;
   input logic jw_fatal;
   input logic cs_jw_valid;
   input logic recq_in_ready;
   input logic recq_out_valid;
-  input logic beat_push;
-  input logic burst_end;
+  input logic push_valid;
+  input logic push_burst_end;
   input logic wq_in_ready;
   input logic awq_in_ready;
-  input logic durable_commit_q;
+  input logic cpl_push;
   input logic cplq_in_ready;
+  input logic job_push;
+  input logic jobq_in_ready;
+  input logic durable_q;
+  input logic [BZA_SEQ_W-1:0] durable_seq_q;
+  input logic jw_rel_valid;
+  input logic ra_jw_rel_ready;
+  input logic [BZA_PPA_W-1:0] jw_rel_ppa;
+  input logic [2:0] jw_rel_reason;
+  input logic [BZA_SEQ_W-1:0] jw_rel_seq;
+  input logic jw_pt_retire_pop_valid;
+  input logic [3:0] jw_pt_retire_pop_cnt;
+  input logic jw_slot_free_valid;
+  input logic pw_freeze;
+  input logic jw_idle;
+  input logic jw_summary_done;
 
   localparam int AW_SLOTS = 64;
 
@@ -171,12 +206,16 @@ module bza_journal_wr_chk (
 
   write_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      beat_push |-> wq_in_ready && (!burst_end || awq_in_ready))
+      push_valid |-> wq_in_ready && (!push_burst_end || awq_in_ready))
   else $error("write or burst queue overflow");
 
   completion_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) durable_commit_q |-> cplq_in_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_push |-> cplq_in_ready)
   else $error("completion queue overflow");
+
+  job_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) job_push |-> jobq_in_ready)
+  else $error("release job queue overflow");
 
   response_has_record :
   assert property (@(posedge clk) disable iff (!rst_n) ax_jw_b_valid |-> recq_out_valid)
@@ -187,18 +226,57 @@ module bza_journal_wr_chk (
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) last_durable <= '1;
+    else if (rp_init_valid) last_durable <= rp_stop_seq - 1'b1;
     else if (cr_init) last_durable <= cr_head_seq - 1'b1;
-    else if (jw_ap_valid) last_durable <= jw_ap_seq;
+    else if (durable_q) last_durable <= durable_seq_q;
   end
 
   durable_seq_steps_by_one :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      jw_ap_valid && !cr_init |-> jw_ap_seq == last_durable + 1'b1)
-  else $error("durable sequence %0d after %0d", jw_ap_seq, last_durable);
+  assert property (@(posedge clk) disable iff (!rst_n) durable_q && !$past(
+      cr_init || rp_init_valid
+  ) |-> durable_seq_q == last_durable + 1'b1)
+  else $error("durable sequence %0d after %0d", durable_seq_q, last_durable);
 
   durable_seq_published :
   assert property (@(posedge clk) disable iff (!rst_n) jw_ap_valid |-> jw_durable_seq == jw_ap_seq)
   else $error("durable sequence register lags the durable record");
+
+  // Releases and frees
+  release_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jw_rel_valid && !ra_jw_rel_ready && !pw_freeze |=> jw_rel_valid && $stable(
+      {jw_rel_ppa, jw_rel_reason, jw_rel_seq}
+  ) || pw_freeze)
+  else $error("release withdrawn or changed before it was taken");
+
+  release_reason_of_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jw_rel_valid |-> (jw_rel_reason == BZA_REL_RETIRED || jw_rel_reason == BZA_REL_ROLLED_BACK) &&
+      jw_rel_ppa != BZA_PPA_NONE && jw_rel_seq <= jw_durable_seq)
+  else $error("release of %h reason %0d for record %0d", jw_rel_ppa, jw_rel_reason, jw_rel_seq);
+
+  retire_pop_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jw_pt_retire_pop_valid |-> jw_pt_retire_pop_cnt != 0 && int'(jw_pt_retire_pop_cnt) <= BZA_RETIRE_DEPTH)
+  else $error("retire pop of %0d entries", jw_pt_retire_pop_cnt);
+
+  // Nothing new leaves after the freeze
+  frozen_outputs_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pw_freeze |-> !jw_rel_valid && !jw_slot_free_valid && !job_push && !cpl_push)
+  else $error("release, slot free or completion after the freeze");
+
+  summary_done_sticky :
+  assert property (@(posedge clk) disable iff (!rst_n) jw_summary_done |=> jw_summary_done)
+  else $error("summary done cleared without reset");
+
+  summary_done_not_after_fatal :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(jw_summary_done) |-> !$past(jw_fatal))
+  else $error("summary reported done after a write error");
+
+  idle_means_no_record :
+  assert property (@(posedge clk) disable iff (!rst_n) jw_idle |-> !ax_jw_b_valid)
+  else $error("write response while no record is in flight");
 
   // Nothing becomes durable once fatal
   fatal_sticky :

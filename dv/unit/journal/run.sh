@@ -20,8 +20,8 @@ verilator $common --Mdir "$build/crc" --top-module bza_crc32c -CFLAGS "$cflags" 
 
 echo "journal: building the journal testbench"
 verilator $common --Mdir "$build/journal" --top-module tb_journal_unit -CFLAGS "$cflags" \
-  "$here/tb_journal_unit.sv" "$root/rtl/bza_commit_seq.v" "$root/rtl/bza_journal_wr.v" \
-  "$root/rtl/bza_crc32c.v" "$root/rtl/bza_fifo.v" "$root/rtl/bza_ram_1r1w.v" \
+  "$here/tb_journal_unit.sv" "$root/rtl/bza_commit_seq.v" "$root/rtl/bza_cs_gc.v" \
+  "$root/rtl/bza_journal_wr.v" "$root/rtl/bza_jw_build.v" "$root/rtl/bza_jw_release.v" "$root/rtl/bza_crc32c.v" "$root/rtl/bza_fifo.v" "$root/rtl/bza_ram_1r1w.v" \
   "$root/rtl/checkers/bza_commit_seq_chk.sv" "$root/rtl/checkers/bza_journal_wr_chk.sv" \
   "$here/journal_tb.cpp" -o journal_tb >"$build/journal.log" 2>&1 ||
   { cat "$build/journal.log"; exit 1; }
