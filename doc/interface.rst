@@ -499,14 +499,23 @@ Code  Stop reason
       pass the head
 4     sequence number is not the expected one
 5     CRC mismatch, or bits 127:32 of the CRC beat are not 0
-6     AXI read error on the ring (also fatal)
+6     AXI error response on a replay read or write (also
+      fatal)
 7     power failure taken during replay
 ====  ======================================================
+
+A walk that comes back to the head after a full lap stops there with reason
+3 and zeroes nothing. A walk that stops at the head record itself zeroes the
+whole ring. After a fatal error nothing is zeroed, REPLAY_DONE is set once
+every transaction has finished, and the pointers are not moved.
 
 Once the walk has stopped, the tail and next sequence number are the stop
 point, and the durable and applied pointers name it as well. A power failure
 taken during replay stops the walk, lets every outstanding AXI transaction
-finish, writes nothing more to the journal and raises ``quiesce_done``. Before it reports
+finish, writes nothing more to the journal and raises ``quiesce_done``. The
+stop point then still names the record being applied, so the next replay
+applies it again and may repeat some of its releases. A power failure during
+the zeroing keeps the walk's stop point and sets reason 7. Before it reports
 completion it overwrites the ring from the stop point up to the head with
 zero beats, so that no record of an earlier lap beyond a torn record can be
 taken for a valid one by a later replay. Intake stays closed until the head

@@ -99,6 +99,17 @@ dependency column), ``jw_rl_durable``, ``ap_slot_free`` and ``jw_slot_free``
 (slot freed, clears its column). An unlock of a prefetch lock sets the slot's
 prefetch-complete bit in stage 2.
 
+The arbiter turns round robin from the last winner, in the order intake,
+reader, apply after reset. A grant takes the lowest free entry. On a deny, and
+when idle, the response's entry index and stale mask are 0, and a GC grant
+returns a stale mask of 0. An event on the slot being allocated in the same
+cycle takes effect after the allocation, and a free always wins. An unlock of
+a prefetch lock sets prefetch complete for the slot stored in the lock entry.
+A GC window grant marks overlapping prefetched slots stale in the same way as
+a commit's, because a GC remap changes the entry that a later commit would
+otherwise release. An aborted slot must not be freed while its prefetch lock
+is held, or the late unlock would mark the slot's next user as prefetched.
+
 ``rl_ready_vec`` is a combinational function of range-lock flops alone: valid,
 not sequenced, not aborting, programmed, prefetch complete and an empty
 dependency row.
@@ -121,10 +132,17 @@ after ``*_rows_rd_valid``) have one user each and are always ready. The
 tracker's new-PPA write also sets the entry state to programming, and
 ``pt_sm_cpl_*`` sets it to programmed or failed. ``sm_pt_lookup_state`` returns
 the state of ``pt_sm_lookup_tag`` one cycle after ``pt_sm_lookup_valid``.
-Freeing a row sets its four entries free and pushes it on the free list;
-freeing a row that is already free raises ``sm_err_dfree`` and is otherwise
-ignored. After reset the free list hands out rows 0 to 511 from a counter
-before it uses the FIFO.
+A new-PPA read returns 0xFFFFFFFF in every lane whose entry is free or
+failed, because an unissued lane still holds a former owner's PPA and a failed
+lane's PPA already sits in the retire queue. ``sm_jw_new_rd_state`` carries the
+four lane states beside the journal writer's read data. Freeing a row clears
+its four entry states and returns it to the free list two cycles after the
+free pulse, and ``sm_rows_free`` follows with the same delay. Freeing a row
+that is already free raises ``sm_err_dfree`` and is otherwise ignored (of two
+in one cycle, only the first is reported). The free list is two FIFO banks,
+one per freeing unit, so two frees in one cycle never collide. After reset
+the free list hands out rows 0 to 511 from a counter before it uses the
+FIFOs.
 
 Program tracker
 ~~~~~~~~~~~~~~~
@@ -134,7 +152,13 @@ cycle: it takes a grant PPA, writes it to lane ``offset mod 4`` of the group's
 row and sends the program request with tag ``row * 4 + lane`` in the same
 cycle. A completion is looked up by tag in the shadow map. A completion whose
 entry is not programming is dropped and reported on ``pt_err_tag``. When the
-last program of a slot has passed, ``pt_rl_done`` pulses. The retire queue and
+last program of a slot has passed, ``pt_rl_done`` pulses. The row owner table
+keeps the slot and group of every row (512 by 9 bits), because a reissue
+needs the MU offset. ``prog_cpl_ready`` falls for every completion while the
+retire queue or the reissue queue might be full, with room kept for the
+completion already in the pipeline, so no path runs from
+``prog_cpl_status`` to the ready. After the freeze the ready stays high and
+completions are dropped. The retire queue and
 abort ports (``pt_retire_*``, ``pt_rollback_vec``, ``cs_pt_*``, ``jw_pt_*``) carry
 the failure path.
 
@@ -171,6 +195,21 @@ number), frees the rows, pulses ``ap_slot_free``, unlocks the window and pulses
 ``ap_applied_valid`` with the applied pointer (offset and sequence number of
 the next record). ``cr_apply_pause`` stops new window requests at a record
 boundary, and ``ap_paused`` reports that no apply is in flight while paused.
+
+Replay engine
+~~~~~~~~~~~~~
+
+Replay does not use slots, the shadow map or the apply engine. Nothing else
+runs while it walks, so it applies each good record itself with a
+read-modify-write of the L2P table, one record at a time. ``bza_rp_fetch``
+reads the ring ahead into a 64-beat buffer with up to four bursts outstanding
+and space reserved before each AR. ``bza_rp_walk`` checks the header over two
+cycles, runs the CRC, applies the record and emits its releases in MU order.
+A RELEASE record's payload is read a second time once its CRC has passed, so
+no 515-beat buffer is needed. Ring reads use request tags 0 to 3 and table
+reads tag 8. Replay writes with AXI ID 2 through the memory port's third write
+port and releases through the release arbiter's third source, both at the
+lowest priority, because the other requesters are idle during replay.
 
 L2P reader
 ~~~~~~~~~~
