@@ -15,6 +15,11 @@ module bza_ap_complete (
     cq_last_group,
     cq_mask,
     cq_rows,
+    cq_gc,
+    cq_landed,
+    cq_gc_ppa,
+    cq_gc_tag,
+    pw_freeze,
     cp_old_rd_valid,
     cp_old_rd_addr,
     cp_old_rd_data,
@@ -34,6 +39,13 @@ module bza_ap_complete (
     ap_applied_valid,
     ap_applied_seq,
     ap_applied_off,
+    cp_gc_rsp_valid,
+    cp_gc_rsp_free,
+    cp_gc_rsp_tag,
+    cp_gc_rsp_result,
+    cp_gc_busy,
+    ap_cnt_gc_landed,
+    ap_cnt_gc_dropped,
     cp_write_error
 );
 
@@ -45,6 +57,8 @@ module bza_ap_complete (
   localparam [2:0] CP_SLOT = 3'd2;
   localparam [2:0] CP_UNLOCK = 3'd3;
   localparam [2:0] CP_APPLIED = 3'd4;
+  localparam [2:0] CP_GC = 3'd5;
+  localparam [2:0] CP_GC_WAIT = 3'd6;
 
   localparam [1:0] RL_LOAD = 2'd0;
   localparam [1:0] RL_SCAN = 2'd1;
@@ -67,6 +81,11 @@ module bza_ap_complete (
   input wire [BZA_GROUP_W-1:0] cq_last_group;
   input wire [BZA_CHUNK_MUS-1:0] cq_mask;
   input wire [BZA_ROWLIST_W-1:0] cq_rows;
+  input wire cq_gc;
+  input wire cq_landed;
+  input wire [BZA_PPA_W-1:0] cq_gc_ppa;
+  input wire [BZA_GC_TAG_W-1:0] cq_gc_tag;
+  input wire pw_freeze;
   output wire cp_old_rd_valid;
   output wire [OLD_ADDR_W-1:0] cp_old_rd_addr;
   input wire [BZA_ROW_BITS-1:0] cp_old_rd_data;
@@ -86,6 +105,13 @@ module bza_ap_complete (
   output wire ap_applied_valid;
   output wire [BZA_SEQ_W-1:0] ap_applied_seq;
   output wire [BZA_RING_OFF_W-1:0] ap_applied_off;
+  output wire cp_gc_rsp_valid;
+  input wire cp_gc_rsp_free;
+  output wire [BZA_GC_TAG_W-1:0] cp_gc_rsp_tag;
+  output wire [1:0] cp_gc_rsp_result;
+  output wire cp_gc_busy;
+  output reg ap_cnt_gc_landed;
+  output reg ap_cnt_gc_dropped;
   output wire cp_write_error;
 
   reg [2:0] state;
@@ -102,11 +128,14 @@ module bza_ap_complete (
   // Release output register
   reg release_valid;
   reg [BZA_PPA_W-1:0] release_ppa;
+  reg [2:0] release_reason;
   reg [BZA_SEQ_W-1:0] release_seq;
 
   // Write responses
+  // A dropped GC remap wrote nothing, so it completes without a response.
   wire response_ok = ax_ap_b_valid && (ax_ap_b_resp == BZA_AXI_OKAY) && !write_error;
-  wire start = (state == CP_IDLE) && cq_valid && (ok_count != {OK_W{1'b0}});
+  wire cq_wrote = !cq_gc || cq_landed;
+  wire start = (state == CP_IDLE) && cq_valid && (!cq_wrote || (ok_count != {OK_W{1'b0}}));
 
   // Lowest pending lane
   reg [BZA_LANES-1:0] lowest_lane;
@@ -133,16 +162,24 @@ module bza_ap_complete (
     end
   end
 
+  // Quiesce drops the releases still owed and stops waiting on the release
+  // port, whose consumer is losing power too. A release already offered stays
+  // valid until it is taken.
+  wire [BZA_LANES-1:0] live_pending = pw_freeze ? {BZA_LANES{1'b0}} : scan_pending;
   wire output_free = !release_valid || ra_ap_rel_ready;
   wire scanning = (state == CP_RUN) && (release_phase == RL_SCAN);
-  wire emit = scanning && (|scan_pending) && output_free;
-  wire [BZA_LANES-1:0] remaining = scan_pending & ~(emit ? lowest_lane : {BZA_LANES{1'b0}});
+  wire emit = scanning && (|live_pending) && output_free;
+  wire [BZA_LANES-1:0] remaining = live_pending & ~(emit ? lowest_lane : {BZA_LANES{1'b0}});
   wire group_done = scanning && (remaining == {BZA_LANES{1'b0}});
   wire more_groups = (release_group != cq_last_group);
-  wire release_done = (release_phase == RL_DONE) && !freeing && !release_valid;
+  wire release_done = (release_phase == RL_DONE) && !freeing && (!release_valid || pw_freeze);
+
+  // GC release and response
+  wire gc_post = (state == CP_GC) && !pw_freeze && output_free && cp_gc_rsp_free;
+  wire gc_finish = (state == CP_GC) && (pw_freeze || (output_free && cp_gc_rsp_free));
 
   // Old-PPA row reads
-  assign cp_old_rd_valid = start || (group_done && more_groups);
+  assign cp_old_rd_valid = (start && !cq_gc) || (group_done && more_groups);
   assign cp_old_rd_addr  = start ? {cq_win, cq_first_group} : {cq_win, release_group + 1'b1};
 
   // Completion sequence
@@ -158,11 +195,25 @@ module bza_ap_complete (
       case (state)
         CP_IDLE: begin
           if (start) begin
-            state <= CP_RUN;
-            release_phase <= RL_LOAD;
-            release_group <= cq_first_group;
-            freeing <= 1'b1;
-            free_group <= cq_first_group;
+            if (cq_gc) begin
+              state <= CP_GC;
+            end else begin
+              state <= CP_RUN;
+              release_phase <= RL_LOAD;
+              release_group <= cq_first_group;
+              freeing <= 1'b1;
+              free_group <= cq_first_group;
+            end
+          end
+        end
+        CP_GC: begin
+          if (gc_finish) begin
+            state <= pw_freeze ? CP_UNLOCK : CP_GC_WAIT;
+          end
+        end
+        CP_GC_WAIT: begin
+          if (!release_valid || pw_freeze) begin
+            state <= CP_UNLOCK;
           end
         end
         CP_RUN: begin
@@ -224,6 +275,11 @@ module bza_ap_complete (
     end
     if (emit) begin
       release_ppa <= lowest_ppa;
+      release_reason <= BZA_REL_OVERWRITTEN;
+      release_seq <= cq_seq;
+    end else if (gc_post) begin
+      release_ppa <= cq_gc_ppa;
+      release_reason <= cq_landed ? BZA_REL_GC_SOURCE : BZA_REL_GC_DROPPED;
       release_seq <= cq_seq;
     end
   end
@@ -232,10 +288,21 @@ module bza_ap_complete (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       release_valid <= 1'b0;
-    end else if (emit) begin
+    end else if (emit || gc_post) begin
       release_valid <= 1'b1;
     end else if (ra_ap_rel_ready) begin
       release_valid <= 1'b0;
+    end
+  end
+
+  // GC counter pulses
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ap_cnt_gc_landed  <= 1'b0;
+      ap_cnt_gc_dropped <= 1'b0;
+    end else begin
+      ap_cnt_gc_landed  <= gc_finish && cq_landed;
+      ap_cnt_gc_dropped <= gc_finish && !cq_landed;
     end
   end
 
@@ -249,13 +316,13 @@ module bza_ap_complete (
         write_error <= 1'b1;
       end
       ok_count <= ok_count + {{(OK_W - 1) {1'b0}}, response_ok}
-                - {{(OK_W - 1) {1'b0}}, state == CP_APPLIED};
+                - {{(OK_W - 1) {1'b0}}, (state == CP_APPLIED) && cq_wrote};
     end
   end
 
   assign ap_rel_valid = release_valid;
   assign ap_rel_ppa = release_ppa;
-  assign ap_rel_reason = BZA_REL_OVERWRITTEN;
+  assign ap_rel_reason = release_reason;
   assign ap_rel_seq = release_seq;
 
   assign ap_row_free_valid = (state == CP_RUN) && freeing;
@@ -272,6 +339,11 @@ module bza_ap_complete (
   assign ap_applied_seq = next_seq;
   assign ap_applied_off = cq_end_off;
   assign cq_ready = (state == CP_APPLIED);
+
+  assign cp_gc_rsp_valid = gc_post;
+  assign cp_gc_rsp_tag = cq_gc_tag;
+  assign cp_gc_rsp_result = cq_landed ? BZA_GC_LANDED : BZA_GC_DROPPED;
+  assign cp_gc_busy = (state == CP_GC);
 
   assign cp_write_error = write_error;
 

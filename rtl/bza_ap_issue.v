@@ -13,7 +13,12 @@ module bza_ap_issue (
     gt_end_off,
     gt_win,
     gt_stale,
+    gt_gc,
+    gt_gc_src,
+    gt_gc_dst,
+    gt_gc_tag,
     is_stop,
+    is_freeze,
     is_read_error,
     ap_sm_rows_rd_valid,
     ap_sm_rows_rd_slot,
@@ -50,6 +55,10 @@ module bza_ap_issue (
     is_cq_last_group,
     is_cq_mask,
     is_cq_rows,
+    is_cq_gc,
+    is_cq_landed,
+    is_cq_gc_ppa,
+    is_cq_gc_tag,
     ap_aw_valid,
     ax_ap_aw_ready,
     ap_aw_addr,
@@ -85,6 +94,8 @@ module bza_ap_issue (
   localparam [3:0] IS_START = 4'd6;
   localparam [3:0] IS_STREAM = 4'd7;
   localparam [3:0] IS_HALT = 4'd8;
+  localparam [3:0] IS_GC_TEST = 4'd9;
+  localparam [3:0] IS_GC_BEAT = 4'd10;
 
   localparam integer W_DEPTH = 8;
   localparam integer W_CNT_W = 4;
@@ -112,7 +123,12 @@ module bza_ap_issue (
   input wire [BZA_RING_OFF_W-1:0] gt_end_off;
   input wire [BZA_WIN_W-1:0] gt_win;
   input wire [BZA_CHUNK_MUS-1:0] gt_stale;
+  input wire gt_gc;
+  input wire [BZA_PPA_W-1:0] gt_gc_src;
+  input wire [BZA_PPA_W-1:0] gt_gc_dst;
+  input wire [BZA_GC_TAG_W-1:0] gt_gc_tag;
   input wire is_stop;
+  input wire is_freeze;
   output wire is_read_error;
   output wire ap_sm_rows_rd_valid;
   output wire [BZA_SLOT_W-1:0] ap_sm_rows_rd_slot;
@@ -149,6 +165,10 @@ module bza_ap_issue (
   output wire [BZA_GROUP_W-1:0] is_cq_last_group;
   output wire [BZA_CHUNK_MUS-1:0] is_cq_mask;
   output wire [BZA_ROWLIST_W-1:0] is_cq_rows;
+  output wire is_cq_gc;
+  output wire is_cq_landed;
+  output wire [BZA_PPA_W-1:0] is_cq_gc_ppa;
+  output wire [BZA_GC_TAG_W-1:0] is_cq_gc_tag;
   output wire ap_aw_valid;
   input wire ax_ap_aw_ready;
   output wire [BZA_AXI_ADDR_W-1:0] ap_aw_addr;
@@ -185,6 +205,15 @@ module bza_ap_issue (
   reg [BZA_GROUP_W-1:0] last_group;
   reg [BZA_ROWLIST_W-1:0] cur_rows;
   reg [BZA_AXI_ADDR_W-1:0] burst_addr;
+
+  // Working GC record
+  reg cur_gc;
+  reg [1:0] cur_lane;
+  reg [BZA_PPA_W-1:0] cur_src;
+  reg [BZA_PPA_W-1:0] cur_dst;
+  reg [BZA_GC_TAG_W-1:0] cur_tag;
+  reg [BZA_PPA_W-1:0] gc_entry;
+  reg gc_landed;
 
   // Stale resolution plan
   reg need_reread;
@@ -224,6 +253,10 @@ module bza_ap_issue (
   wire fwd_room = ~|fwd_pending[FWD_W-1:FWD_ROOM_W];
   wire [BZA_CHUNK_MUS-1:0] stale_mask = cur_mask & cur_stale;
 
+  // Quiesce applies are plain writes, and a GC record reads its entry instead,
+  // so neither resolves stale MUs.
+  wire [BZA_CHUNK_MUS-1:0] plan_mask = (cur_gc || is_freeze) ? {BZA_CHUNK_MUS{1'b0}} : stale_mask;
+
   assign gt_ready = (state == IS_IDLE) && !is_stop && fwd_room;
   wire start = gt_valid && gt_ready;
 
@@ -249,11 +282,15 @@ module bza_ap_issue (
   assign ap_sm_old_rd_row = ap_sm_new_rd_row;
 
   // Row list and history match requests
-  assign ap_sm_rows_rd_valid = start;
+  assign ap_sm_rows_rd_valid = start && !gt_gc;
   assign ap_sm_rows_rd_slot = gt_slot;
-  assign hs_match_valid = start;
+  assign hs_match_valid = start && !gt_gc;
   assign hs_match_chunk = gt_lpn[BZA_LPN_W-1:BZA_MU_OFF_W];
-  assign hs_alloc_valid = (state == IS_PLAN);
+
+  // A landed GC remap takes a history entry like a commit, a dropped one
+  // writes nothing and takes none.
+  wire gc_hit = (gc_entry == cur_src);
+  assign hs_alloc_valid = ((state == IS_PLAN) && !cur_gc) || ((state == IS_GC_TEST) && gc_hit);
   assign hs_alloc_chunk = cur_chunk;
   assign hs_alloc_mask = cur_mask;
   assign hs_rd_valid = stream_fire;
@@ -264,7 +301,7 @@ module bza_ap_issue (
   assign ap_ar_addr = burst_addr;
   assign ap_ar_len = {{(BZA_AXI_LEN_W - BZA_GROUP_W) {1'b0}}, last_group - first_group};
   assign ap_ar_rtag = REREAD_TAG;
-  assign ap_cnt_reread = ap_ar_valid && ax_ap_ar_ready;
+  assign ap_cnt_reread = ap_ar_valid && ax_ap_ar_ready && !cur_gc;
 
   // Completion record
   assign is_cq_valid = (state == IS_START) && aw_in_ready;
@@ -276,6 +313,10 @@ module bza_ap_issue (
   assign is_cq_last_group = last_group;
   assign is_cq_mask = cur_mask;
   assign is_cq_rows = cur_rows;
+  assign is_cq_gc = cur_gc;
+  assign is_cq_landed = gc_landed;
+  assign is_cq_gc_ppa = gc_landed ? cur_src : cur_dst;
+  assign is_cq_gc_tag = cur_tag;
 
   assign is_read_error = read_error;
   assign ap_cnt_fwd = |fwd_pending;
@@ -316,13 +357,29 @@ module bza_ap_issue (
             end
             if (ax_ap_r_last) begin
               group <= first_group;
-              state <= (read_error || (ax_ap_r_resp != BZA_AXI_OKAY)) ? IS_HALT : IS_START;
+              if (read_error || (ax_ap_r_resp != BZA_AXI_OKAY)) begin
+                state <= IS_HALT;
+              end else begin
+                state <= cur_gc ? IS_GC_TEST : IS_START;
+              end
             end
           end
         end
+        IS_GC_TEST: begin
+          state <= IS_START;
+        end
         IS_START: begin
           if (aw_in_ready) begin
-            state <= IS_STREAM;
+            if (!cur_gc) begin
+              state <= IS_STREAM;
+            end else begin
+              state <= gc_landed ? IS_GC_BEAT : IS_IDLE;
+            end
+          end
+        end
+        IS_GC_BEAT: begin
+          if (stream_credit) begin
+            state <= IS_IDLE;
           end
         end
         IS_STREAM: begin
@@ -355,16 +412,27 @@ module bza_ap_issue (
       cur_win <= gt_win;
       first_group <= gt_lpn[BZA_MU_OFF_W-1:2];
       last_group <= end_mu[BZA_MU_OFF_W-1:2];
+      cur_gc <= gt_gc;
+      cur_lane <= gt_lpn[1:0];
+      cur_src <= gt_gc_src;
+      cur_dst <= gt_gc_dst;
+      cur_tag <= gt_gc_tag;
+    end
+    if ((state == IS_RWAIT) && ax_ap_r_valid) begin
+      gc_entry <= ax_ap_r_data[cur_lane*BZA_PPA_W+:BZA_PPA_W];
+    end
+    if (state == IS_GC_TEST) begin
+      gc_landed <= gc_hit;
     end
     if (state == IS_ROWS) begin
       cur_rows   <= sm_ap_rows;
       burst_addr <= cr_l2p_base + {{ADDR_PAD_W{1'b0}}, cur_chunk, first_group, 4'b0000};
     end
     if (state == IS_MATCH) begin
-      need_reread <= |(stale_mask & ~hs_hit);
-      fwd_found <= popcount(stale_mask & hs_hit);
-      from_history <= stale_mask & hs_hit;
-      from_reread <= stale_mask & ~hs_hit;
+      need_reread <= cur_gc || (|(plan_mask & ~hs_hit));
+      fwd_found <= popcount(plan_mask & hs_hit);
+      from_history <= plan_mask & hs_hit;
+      from_reread <= plan_mask & ~hs_hit;
     end
   end
 
@@ -424,12 +492,24 @@ module bza_ap_issue (
     end
   end
 
+  // GC beat
+  wire gc_beat = (state == IS_GC_BEAT) && stream_credit;
+  wire [BZA_LANES-1:0] gc_lanes = {{(BZA_LANES - 1) {1'b0}}, 1'b1} << cur_lane;
+  reg [BZA_AXI_DATA_W-1:0] gc_data;
+  reg [BZA_AXI_STRB_W-1:0] gc_strb;
+  always @* begin
+    for (lane = 0; lane < BZA_LANES; lane = lane + 1) begin
+      gc_strb[lane*LANE_BYTES+:LANE_BYTES] = {LANE_BYTES{gc_lanes[lane]}};
+      gc_data[lane*BZA_PPA_W+:BZA_PPA_W]   = gc_lanes[lane] ? cur_dst : BZA_PPA_NONE;
+    end
+  end
+
   assign is_old_wr_valid = s1_valid;
   assign is_old_wr_addr = {s1_win, s1_group};
-  assign hs_wr_valid = s1_valid;
-  assign hs_wr_group = s1_group;
-  assign hs_wr_lanes = s1_mask_lanes;
-  assign hs_wr_data = sm_ap_new_rd_data;
+  assign hs_wr_valid = s1_valid || gc_beat;
+  assign hs_wr_group = gc_beat ? group : s1_group;
+  assign hs_wr_lanes = gc_beat ? gc_lanes : s1_mask_lanes;
+  assign hs_wr_data = gc_beat ? {BZA_LANES{cur_dst}} : sm_ap_new_rd_data;
 
   // Re-read buffer
   bza_ram_1r1w #(
@@ -438,7 +518,7 @@ module bza_ap_issue (
       .LANES(1)
   ) u_reread_buf (
       .clk(clk),
-      .wr_en((state == IS_RWAIT) && ax_ap_r_valid),
+      .wr_en((state == IS_RWAIT) && ax_ap_r_valid && !cur_gc),
       .wr_addr(group),
       .wr_lane_en(1'b1),
       .wr_data(ax_ap_r_data),
@@ -456,7 +536,7 @@ module bza_ap_issue (
   ) u_aw_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(state == IS_START),
+      .in_valid((state == IS_START) && (!cur_gc || gc_landed)),
       .in_ready(aw_in_ready),
       .in_data({burst_addr, {{(BZA_AXI_LEN_W - BZA_GROUP_W) {1'b0}}, last_group - first_group}}),
       .out_valid(ap_aw_valid),
@@ -472,9 +552,9 @@ module bza_ap_issue (
   ) u_w_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(s1_valid),
+      .in_valid(s1_valid || gc_beat),
       .in_ready(w_in_ready),
-      .in_data({beat_data, beat_strb, s1_last}),
+      .in_data(gc_beat ? {gc_data, gc_strb, 1'b1} : {beat_data, beat_strb, s1_last}),
       .out_valid(ap_w_valid),
       .out_ready(ax_ap_w_ready),
       .out_data({ap_w_data, ap_w_strb, ap_w_last}),

@@ -70,6 +70,11 @@ module bza_apply (
     gc_rsp_ready,
     ap_gc_rsp_tag,
     ap_gc_rsp_result,
+    cs_gc_err_valid,
+    ap_cs_gc_err_ready,
+    cs_gc_err_tag,
+    ap_err_gc,
+    ap_err_gc_tag,
     ap_slot_free_valid,
     ap_slot_free_slot,
     ap_applied_valid,
@@ -79,8 +84,13 @@ module bza_apply (
     cr_apply_pause,
     pw_freeze,
     ap_paused,
+    ap_idle,
+    ap_fatal,
+    ap_err_axi,
     ap_cnt_fwd,
-    ap_cnt_reread
+    ap_cnt_reread,
+    ap_cnt_gc_landed,
+    ap_cnt_gc_dropped
 );
 
   `include "bza_params.vh"
@@ -89,12 +99,16 @@ module bza_apply (
   input wire clk;
   input wire rst_n;
   input wire jw_ap_valid;
+  input wire [1:0] jw_ap_type;
   input wire [BZA_SLOT_W-1:0] jw_ap_slot;
   input wire [BZA_LPN_W-1:0] jw_ap_lpn;
   input wire [BZA_COUNT_W-1:0] jw_ap_count;
   input wire [BZA_CHUNK_MUS-1:0] jw_ap_mask;
   input wire [BZA_SEQ_W-1:0] jw_ap_seq;
   input wire [BZA_RING_OFF_W-1:0] jw_ap_end_off;
+  input wire [BZA_PPA_W-1:0] jw_ap_gc_src;
+  input wire [BZA_PPA_W-1:0] jw_ap_gc_dst;
+  input wire [BZA_GC_TAG_W-1:0] jw_ap_gc_tag;
   output wire ap_rl_valid;
   input wire rl_ap_ready;
   output wire ap_rl_unlock;
@@ -145,8 +159,14 @@ module bza_apply (
   output wire [2:0] ap_rel_reason;
   output wire [BZA_SEQ_W-1:0] ap_rel_seq;
   output wire ap_gc_rsp_valid;
+  input wire gc_rsp_ready;
   output wire [BZA_GC_TAG_W-1:0] ap_gc_rsp_tag;
   output wire [1:0] ap_gc_rsp_result;
+  input wire cs_gc_err_valid;
+  output wire ap_cs_gc_err_ready;
+  input wire [BZA_GC_TAG_W-1:0] cs_gc_err_tag;
+  output reg ap_err_gc;
+  output reg [BZA_GC_TAG_W-1:0] ap_err_gc_tag;
   output wire ap_slot_free_valid;
   output wire [BZA_SLOT_W-1:0] ap_slot_free_slot;
   output wire ap_applied_valid;
@@ -154,34 +174,38 @@ module bza_apply (
   output wire [BZA_RING_OFF_W-1:0] ap_applied_off;
   input wire [BZA_AXI_ADDR_W-1:0] cr_l2p_base;
   input wire cr_apply_pause;
+  input wire pw_freeze;
   output wire ap_paused;
+  output wire ap_idle;
+  output wire ap_fatal;
+  output reg ap_err_axi;
   output wire ap_cnt_fwd;
   output wire ap_cnt_reread;
+  output wire ap_cnt_gc_landed;
+  output wire ap_cnt_gc_dropped;
 
-  // GC records and freeze writes are not built yet, and the checker reads the rest.
+  // Read data is always taken one cycle after its request, and the re-read is
+  // the only read in flight, so the valids and the read tag are checker-only.
   /* verilator lint_off UNUSEDSIGNAL */
-  input wire [1:0] jw_ap_type;
-  input wire [BZA_PPA_W-1:0] jw_ap_gc_src;
-  input wire [BZA_PPA_W-1:0] jw_ap_gc_dst;
-  input wire [BZA_GC_TAG_W-1:0] jw_ap_gc_tag;
   input wire sm_ap_new_rd_data_valid;
   input wire sm_ap_old_rd_data_valid;
   input wire [BZA_RTAG_W-1:0] ax_ap_r_rtag;
-  input wire gc_rsp_ready;
-  input wire pw_freeze;
   /* verilator lint_on UNUSEDSIGNAL */
 
   localparam [1:0] PORT_IDLE = 2'd0;
   localparam [1:0] PORT_LOCK = 2'd1;
   localparam [1:0] PORT_UNLOCK = 2'd2;
 
-  localparam integer RECORD_W = BZA_SLOT_W + BZA_LPN_W + BZA_COUNT_W + BZA_CHUNK_MUS + BZA_SEQ_W + BZA_RING_OFF_W;
+  localparam integer GC_FIELDS_W = 1 + 2 * BZA_PPA_W + BZA_GC_TAG_W;
+  localparam integer RECORD_W = GC_FIELDS_W + BZA_SLOT_W + BZA_LPN_W + BZA_COUNT_W + BZA_CHUNK_MUS + BZA_SEQ_W + BZA_RING_OFF_W;
   localparam integer GRANT_W = RECORD_W + BZA_WIN_W + BZA_CHUNK_MUS;
   localparam integer GRANT_DEPTH = 2;
-  localparam integer CQ_W = BZA_WIN_W + BZA_SLOT_W + BZA_SEQ_W + BZA_RING_OFF_W + 2 * BZA_GROUP_W + BZA_CHUNK_MUS + BZA_ROWLIST_W;
+  localparam integer CQ_GC_W = 2 + BZA_PPA_W + BZA_GC_TAG_W;
+  localparam integer CQ_W = CQ_GC_W + BZA_WIN_W + BZA_SLOT_W + BZA_SEQ_W + BZA_RING_OFF_W + 2 * BZA_GROUP_W + BZA_CHUNK_MUS + BZA_ROWLIST_W;
   localparam integer QUEUE_MASK_LSB = BZA_SEQ_W + BZA_RING_OFF_W;
   localparam integer QUEUE_LPN_LSB = QUEUE_MASK_LSB + BZA_CHUNK_MUS + BZA_COUNT_W;
   localparam integer QUEUE_SLOT_LSB = QUEUE_LPN_LSB + BZA_LPN_W;
+  localparam integer QUEUE_GC_LSB = RECORD_W - 1;
   localparam integer QUEUE_CNT_W = 5;
   localparam integer GRANT_CNT_W = 2;
   localparam integer CQ_CNT_W = 4;
@@ -203,6 +227,8 @@ module bza_apply (
   wire [BZA_SLOT_W-1:0] queue_slot;
   wire [BZA_CHUNK_W-1:0] queue_chunk;
   wire [BZA_CHUNK_MUS-1:0] queue_mask;
+  wire queue_gc;
+  wire jw_gc = (jw_ap_type == BZA_REC_GC);
 
   bza_fifo #(
       .WIDTH(RECORD_W),
@@ -212,7 +238,18 @@ module bza_apply (
       .rst_n(rst_n),
       .in_valid(jw_ap_valid),
       .in_ready(queue_in_ready),
-      .in_data({jw_ap_slot, jw_ap_lpn, jw_ap_count, jw_ap_mask, jw_ap_seq, jw_ap_end_off}),
+      .in_data({
+        jw_gc,
+        jw_ap_gc_src,
+        jw_ap_gc_dst,
+        jw_ap_gc_tag,
+        jw_ap_slot,
+        jw_ap_lpn,
+        jw_ap_count,
+        jw_ap_mask,
+        jw_ap_seq,
+        jw_ap_end_off
+      }),
       .out_valid(queue_valid),
       .out_ready(queue_pop),
       .out_data(queue_data),
@@ -222,6 +259,7 @@ module bza_apply (
   assign queue_slot  = queue_data[QUEUE_SLOT_LSB+:BZA_SLOT_W];
   assign queue_chunk = queue_data[QUEUE_LPN_LSB+BZA_MU_OFF_W+:BZA_CHUNK_W];
   assign queue_mask  = queue_data[QUEUE_MASK_LSB+:BZA_CHUNK_MUS];
+  assign queue_gc    = queue_data[QUEUE_GC_LSB];
 
   // Window requests and unlocks
   reg [1:0] port_state;
@@ -240,7 +278,9 @@ module bza_apply (
   wire write_error;
   wire fatal = read_error || write_error;
 
-  wire lock_eligible = queue_valid && !cr_apply_pause && !lock_wait && !fatal
+  // A taken power failure overrides APPLY_PAUSE.
+  wire pause = cr_apply_pause && !pw_freeze;
+  wire lock_eligible = queue_valid && !pause && !lock_wait && !fatal
       && (grant_count < GRANT_DEPTH[GRANT_CNT_W-1:0])
       && (inflight < BZA_WINDOWS[INFLIGHT_W-1:0]);
   wire lock_response = rl_ap_rsp_valid && lock_wait;
@@ -290,6 +330,7 @@ module bza_apply (
   reg [BZA_CHUNK_W-1:0] request_chunk;
   reg [BZA_CHUNK_MUS-1:0] request_mask;
   reg [BZA_WIN_W-1:0] request_win;
+  reg request_gc;
   always @(posedge clk) begin
     if (port_state == PORT_IDLE) begin
       if (unlock_valid) begin
@@ -297,18 +338,20 @@ module bza_apply (
         request_chunk <= {BZA_CHUNK_W{1'b0}};
         request_mask  <= {BZA_CHUNK_MUS{1'b0}};
         request_win   <= unlock_win;
+        request_gc    <= 1'b0;
       end else begin
         request_slot  <= queue_slot;
         request_chunk <= queue_chunk;
         request_mask  <= queue_mask;
         request_win   <= {BZA_WIN_W{1'b0}};
+        request_gc    <= queue_gc;
       end
     end
   end
 
   assign ap_rl_valid = (port_state != PORT_IDLE);
   assign ap_rl_unlock = (port_state == PORT_UNLOCK);
-  assign ap_rl_gc = 1'b0;
+  assign ap_rl_gc = request_gc;
   assign ap_rl_slot = request_slot;
   assign ap_rl_chunk = request_chunk;
   assign ap_rl_mask = request_mask;
@@ -324,8 +367,25 @@ module bza_apply (
     end
   end
 
-  assign ap_paused = cr_apply_pause && (inflight == {INFLIGHT_W{1'b0}})
+  assign ap_paused = pause && (inflight == {INFLIGHT_W{1'b0}})
       && (port_state != PORT_LOCK) && !lock_wait;
+
+  // Idle and fatal state
+  // An unlock in progress always has its record counted in flight.
+  assign ap_idle = !jw_ap_valid && !queue_valid && (inflight == {INFLIGHT_W{1'b0}})
+      && (port_state != PORT_LOCK) && !lock_wait;
+  assign ap_fatal = fatal;
+
+  reg read_error_seen;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_error_seen <= 1'b0;
+      ap_err_axi <= 1'b0;
+    end else begin
+      read_error_seen <= read_error;
+      ap_err_axi <= read_error && !read_error_seen;
+    end
+  end
 
   // Granted records
   wire [BZA_SLOT_W-1:0] grant_slot;
@@ -336,6 +396,10 @@ module bza_apply (
   wire [BZA_RING_OFF_W-1:0] grant_end_off;
   wire [BZA_WIN_W-1:0] grant_win;
   wire [BZA_CHUNK_MUS-1:0] grant_stale;
+  wire grant_gc;
+  wire [BZA_PPA_W-1:0] grant_gc_src;
+  wire [BZA_PPA_W-1:0] grant_gc_dst;
+  wire [BZA_GC_TAG_W-1:0] grant_gc_tag;
 
   // The lock rule keeps room in the grant queue, and the checker asserts it.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -357,7 +421,20 @@ module bza_apply (
       .count(grant_count)
   );
 
-  assign {grant_slot, grant_lpn, grant_count_mus, grant_mask, grant_seq, grant_end_off, grant_win, grant_stale} = grant_data;
+  assign {
+    grant_gc,
+    grant_gc_src,
+    grant_gc_dst,
+    grant_gc_tag,
+    grant_slot,
+    grant_lpn,
+    grant_count_mus,
+    grant_mask,
+    grant_seq,
+    grant_end_off,
+    grant_win,
+    grant_stale
+  } = grant_data;
 
   // Issue path
   wire hs_match_valid;
@@ -388,6 +465,10 @@ module bza_apply (
   wire [BZA_GROUP_W-1:0] push_last_group;
   wire [BZA_CHUNK_MUS-1:0] push_mask;
   wire [BZA_ROWLIST_W-1:0] push_rows;
+  wire push_gc;
+  wire push_landed;
+  wire [BZA_PPA_W-1:0] push_gc_ppa;
+  wire [BZA_GC_TAG_W-1:0] push_gc_tag;
 
   bza_ap_issue u_issue (
       .clk(clk),
@@ -402,7 +483,12 @@ module bza_apply (
       .gt_end_off(grant_end_off),
       .gt_win(grant_win),
       .gt_stale(grant_stale),
+      .gt_gc(grant_gc),
+      .gt_gc_src(grant_gc_src),
+      .gt_gc_dst(grant_gc_dst),
+      .gt_gc_tag(grant_gc_tag),
       .is_stop(fatal),
+      .is_freeze(pw_freeze),
       .is_read_error(read_error),
       .ap_sm_rows_rd_valid(ap_sm_rows_rd_valid),
       .ap_sm_rows_rd_slot(ap_sm_rows_rd_slot),
@@ -439,6 +525,10 @@ module bza_apply (
       .is_cq_last_group(push_last_group),
       .is_cq_mask(push_mask),
       .is_cq_rows(push_rows),
+      .is_cq_gc(push_gc),
+      .is_cq_landed(push_landed),
+      .is_cq_gc_ppa(push_gc_ppa),
+      .is_cq_gc_tag(push_gc_tag),
       .ap_aw_valid(ap_aw_valid),
       .ax_ap_aw_ready(ax_ap_aw_ready),
       .ap_aw_addr(ap_aw_addr),
@@ -509,6 +599,10 @@ module bza_apply (
   wire [BZA_GROUP_W-1:0] cq_last_group;
   wire [BZA_CHUNK_MUS-1:0] cq_mask;
   wire [BZA_ROWLIST_W-1:0] cq_rows;
+  wire cq_gc;
+  wire cq_landed;
+  wire [BZA_PPA_W-1:0] cq_gc_ppa;
+  wire [BZA_GC_TAG_W-1:0] cq_gc_tag;
 
   bza_fifo #(
       .WIDTH(CQ_W),
@@ -519,6 +613,10 @@ module bza_apply (
       .in_valid(cq_push),
       .in_ready(cq_in_ready),
       .in_data({
+        push_gc,
+        push_landed,
+        push_gc_ppa,
+        push_gc_tag,
         push_win,
         push_slot,
         push_seq,
@@ -534,7 +632,27 @@ module bza_apply (
       .count(cq_count)
   );
 
-  assign {cq_win, cq_slot, cq_seq, cq_end_off, cq_first_group, cq_last_group, cq_mask, cq_rows} = cq_data;
+  assign {
+    cq_gc,
+    cq_landed,
+    cq_gc_ppa,
+    cq_gc_tag,
+    cq_win,
+    cq_slot,
+    cq_seq,
+    cq_end_off,
+    cq_first_group,
+    cq_last_group,
+    cq_mask,
+    cq_rows
+  } = cq_data;
+
+  // GC response wires
+  wire cp_gc_rsp_valid;
+  wire cp_gc_rsp_free;
+  wire [BZA_GC_TAG_W-1:0] cp_gc_rsp_tag;
+  wire [1:0] cp_gc_rsp_result;
+  wire cp_gc_busy;
 
   // Completion path
   bza_ap_complete u_complete (
@@ -552,6 +670,11 @@ module bza_apply (
       .cq_last_group(cq_last_group),
       .cq_mask(cq_mask),
       .cq_rows(cq_rows),
+      .cq_gc(cq_gc),
+      .cq_landed(cq_landed),
+      .cq_gc_ppa(cq_gc_ppa),
+      .cq_gc_tag(cq_gc_tag),
+      .pw_freeze(pw_freeze),
       .cp_old_rd_valid(old_rd_valid),
       .cp_old_rd_addr(old_rd_addr),
       .cp_old_rd_data(old_rd_data),
@@ -571,12 +694,59 @@ module bza_apply (
       .ap_applied_valid(ap_applied_valid),
       .ap_applied_seq(ap_applied_seq),
       .ap_applied_off(ap_applied_off),
+      .cp_gc_rsp_valid(cp_gc_rsp_valid),
+      .cp_gc_rsp_free(cp_gc_rsp_free),
+      .cp_gc_rsp_tag(cp_gc_rsp_tag),
+      .cp_gc_rsp_result(cp_gc_rsp_result),
+      .cp_gc_busy(cp_gc_busy),
+      .ap_cnt_gc_landed(ap_cnt_gc_landed),
+      .ap_cnt_gc_dropped(ap_cnt_gc_dropped),
       .cp_write_error(write_error)
   );
 
-  // GC responses
-  assign ap_gc_rsp_valid = 1'b0;
-  assign ap_gc_rsp_tag = {BZA_GC_TAG_W{1'b0}};
-  assign ap_gc_rsp_result = BZA_GC_LANDED;
+  // GC response register
+  // Error answers from the sequencer take the register only while no record
+  // answer waits, and neither kind is posted after the freeze.
+  reg rsp_valid;
+  reg [BZA_GC_TAG_W-1:0] rsp_tag;
+  reg [1:0] rsp_result;
+  wire error_take = cs_gc_err_valid && ap_cs_gc_err_ready;
+
+  reg running;
+  assign cp_gc_rsp_free = !rsp_valid || gc_rsp_ready;
+  assign ap_cs_gc_err_ready = running && !rsp_valid && !cp_gc_busy && !pw_freeze;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running <= 1'b0;
+      rsp_valid <= 1'b0;
+      rsp_tag <= {BZA_GC_TAG_W{1'b0}};
+      rsp_result <= BZA_GC_LANDED;
+      ap_err_gc <= 1'b0;
+      ap_err_gc_tag <= {BZA_GC_TAG_W{1'b0}};
+    end else begin
+      running   <= 1'b1;
+      ap_err_gc <= error_take;
+      if (cp_gc_rsp_valid || error_take) begin
+        rsp_valid <= 1'b1;
+      end else if (gc_rsp_ready) begin
+        rsp_valid <= 1'b0;
+      end
+      if (cp_gc_rsp_valid) begin
+        rsp_tag <= cp_gc_rsp_tag;
+        rsp_result <= cp_gc_rsp_result;
+      end else if (error_take) begin
+        rsp_tag <= cs_gc_err_tag;
+        rsp_result <= BZA_GC_ERROR;
+      end
+      if (error_take) begin
+        ap_err_gc_tag <= cs_gc_err_tag;
+      end
+    end
+  end
+
+  assign ap_gc_rsp_valid = rsp_valid;
+  assign ap_gc_rsp_tag = rsp_tag;
+  assign ap_gc_rsp_result = rsp_result;
 
 endmodule

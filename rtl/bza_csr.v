@@ -60,7 +60,24 @@ module bza_csr (
     ap_cnt_fwd,
     ap_cnt_reread,
     cs_cnt_ring_stall,
-    pw_cnt_glitch
+    pw_cnt_glitch,
+    ap_cnt_gc_landed,
+    ap_cnt_gc_dropped,
+    jw_cnt_rolled_back,
+    ap_err_gc,
+    ap_err_gc_tag,
+    ap_fatal,
+    ap_err_axi,
+    rd_fatal,
+    rp_busy,
+    rp_done,
+    rp_fatal,
+    rp_stop_valid,
+    rp_stop_reason,
+    rp_stop_off,
+    rp_stop_seq,
+    rp_init_valid,
+    rp_cnt_replayed
 );
 
   `include "bza_params.vh"
@@ -126,9 +143,26 @@ module bza_csr (
   input wire ap_cnt_reread;
   input wire cs_cnt_ring_stall;
   input wire pw_cnt_glitch;
+  input wire ap_cnt_gc_landed;
+  input wire ap_cnt_gc_dropped;
+  input wire jw_cnt_rolled_back;
+  input wire ap_err_gc;
+  input wire [BZA_GC_TAG_W-1:0] ap_err_gc_tag;
+  input wire ap_fatal;
+  input wire ap_err_axi;
+  input wire rd_fatal;
+  input wire rp_busy;
+  input wire rp_done;
+  input wire rp_fatal;
+  input wire rp_stop_valid;
+  input wire [3:0] rp_stop_reason;
+  input wire [BZA_RING_OFF_W-1:0] rp_stop_off;
+  input wire [BZA_SEQ_W-1:0] rp_stop_seq;
+  input wire rp_init_valid;
+  input wire rp_cnt_replayed;
 
   localparam integer WORD_W = BZA_APB_ADDR_W - 2;
-  localparam integer COUNTERS = 11;
+  localparam integer COUNTERS = 15;
   localparam integer IRQS = 6;
   localparam [31:0] ID_VALUE = 32'hB2A7_0001;
 
@@ -201,6 +235,10 @@ module bza_csr (
   localparam integer C_STALE_REREAD = 8;
   localparam integer C_RING_STALLS = 9;
   localparam integer C_GLITCHES = 10;
+  localparam integer C_GC_LANDED = 11;
+  localparam integer C_GC_DROPPED = 12;
+  localparam integer C_ROLLED_BACK = 13;
+  localparam integer C_REPLAYED = 14;
 
   integer i;
 
@@ -248,6 +286,7 @@ module bza_csr (
   reg [31:0] next_seq_hold;
   reg [31:0] durable_seq_hold;
   reg [31:0] applied_seq_hold;
+  reg [31:0] stop_seq_hold;
   reg [31:0] counter[0:COUNTERS-1];
 
   // Error log
@@ -258,6 +297,7 @@ module bza_csr (
   wire log_pushed;
   wire log_dropped;
   wire write_ok_q;
+  wire log_read_fatal;
   wire log_pop = access && pwrite && write_ok_q && (word == W_ERRLOG_POP) && pstrb[0] && pwdata[0];
   wire log_clear = access && pwrite && write_ok_q && (word == W_ERRLOG_POP) && pstrb[0] && pwdata[1];
 
@@ -274,6 +314,12 @@ module bza_csr (
       .ax_wr_err_id(ax_wr_err_id),
       .rd_err_axi(rd_err_axi),
       .rd_err_tag(rd_err_tag),
+      .read_fatal(log_read_fatal),
+      .rp_stop_valid(rp_stop_valid),
+      .rp_stop_reason(rp_stop_reason),
+      .rp_stop_off(rp_stop_off),
+      .ap_err_gc(ap_err_gc),
+      .ap_err_gc_tag(ap_err_gc_tag),
       .log_pop(log_pop),
       .log_clear_overflow(log_clear),
       .log_count(log_count),
@@ -292,10 +338,10 @@ module bza_csr (
     1'b0,
     in_slots_used,
     4'b0000,
-    4'b0000,
+    rp_stop_reason,
     1'b0,
-    1'b0,
-    1'b0,
+    rp_done,
+    rp_busy,
     fatal,
     quiesce_done,
     pw_taken,
@@ -364,9 +410,9 @@ module bza_csr (
       W_APPLIED_OFF: read_value = {{(32 - BZA_RING_OFF_W) {1'b0}}, applied_off};
       W_APPLIED_SEQ_LO: read_value = applied_seq[31:0];
       W_APPLIED_SEQ_HI: read_value = applied_seq_hold;
-      W_REPLAY_STOP_OFF: read_value = 32'd0;
-      W_REPLAY_STOP_SEQ_LO: read_value = 32'd0;
-      W_REPLAY_STOP_SEQ_HI: read_value = 32'd0;
+      W_REPLAY_STOP_OFF: read_value = {{(32 - BZA_RING_OFF_W) {1'b0}}, rp_stop_off};
+      W_REPLAY_STOP_SEQ_LO: read_value = rp_stop_seq[31:0];
+      W_REPLAY_STOP_SEQ_HI: read_value = stop_seq_hold;
       W_IRQ_STATUS: begin
         read_value = {{(32 - IRQS) {1'b0}}, irq_status};
         writable   = 1'b1;
@@ -388,17 +434,17 @@ module bza_csr (
       W_CNT_READS: read_value = counter[C_READS];
       W_CNT_INVALID: read_value = counter[C_INVALID];
       W_CNT_COMMITS: read_value = counter[C_COMMITS];
-      W_CNT_GC_LANDED: read_value = 32'd0;
-      W_CNT_GC_DROPPED: read_value = 32'd0;
+      W_CNT_GC_LANDED: read_value = counter[C_GC_LANDED];
+      W_CNT_GC_DROPPED: read_value = counter[C_GC_DROPPED];
       W_CNT_PROG_FAILS: read_value = counter[C_PROG_FAILS];
       W_CNT_RETIRED: read_value = counter[C_RETIRED];
       W_CNT_ABORTS: read_value = counter[C_ABORTS];
-      W_CNT_ROLLED_BACK: read_value = 32'd0;
+      W_CNT_ROLLED_BACK: read_value = counter[C_ROLLED_BACK];
       W_CNT_STALE_FWD: read_value = counter[C_STALE_FWD];
       W_CNT_STALE_REREAD: read_value = counter[C_STALE_REREAD];
       W_CNT_RING_STALLS: read_value = counter[C_RING_STALLS];
       W_CNT_GLITCHES: read_value = counter[C_GLITCHES];
-      W_CNT_REPLAYED: read_value = 32'd0;
+      W_CNT_REPLAYED: read_value = counter[C_REPLAYED];
       default: readable = 1'b0;
     endcase
     if (!aligned) begin
@@ -439,6 +485,7 @@ module bza_csr (
       next_seq_hold <= 32'd0;
       durable_seq_hold <= 32'd0;
       applied_seq_hold <= 32'd0;
+      stop_seq_hold <= 32'd0;
     end else if (read_setup) begin
       if (word == W_NEXT_SEQ_LO) begin
         next_seq_hold <= cs_next_seq[63:32];
@@ -448,6 +495,9 @@ module bza_csr (
       end
       if (word == W_APPLIED_SEQ_LO) begin
         applied_seq_hold <= applied_seq[63:32];
+      end
+      if (word == W_REPLAY_STOP_SEQ_LO) begin
+        stop_seq_hold <= rp_stop_seq[63:32];
       end
     end
   end
@@ -525,7 +575,7 @@ module bza_csr (
   end
 
   // Fatal state
-  wire fatal_event = ax_wr_err || jw_fatal;
+  wire fatal_event = ax_wr_err || jw_fatal || ap_fatal || rd_fatal || rp_fatal;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fatal <= 1'b0;
@@ -534,8 +584,23 @@ module bza_csr (
     end
   end
 
+  // Fatal reads
+  // The prefetch reports its read error as a level, so its rising edge makes
+  // the log entry.
+  reg rd_fatal_seen;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_fatal_seen <= 1'b0;
+    end else begin
+      rd_fatal_seen <= rd_fatal;
+    end
+  end
+
+  assign log_read_fatal = ap_err_axi || (rd_fatal && !rd_fatal_seen);
+
   // Applied pointer
-  // A fresh journal starts fully applied, so INIT loads the head.
+  // A fresh journal starts fully applied, so INIT loads the head, and a
+  // finished replay has applied everything up to its stop point.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       applied_seq <= {BZA_SEQ_W{1'b0}};
@@ -543,6 +608,9 @@ module bza_csr (
     end else if (ap_applied_valid) begin
       applied_seq <= ap_applied_seq;
       applied_off <= ap_applied_off;
+    end else if (rp_init_valid) begin
+      applied_seq <= rp_stop_seq;
+      applied_off <= rp_stop_off;
     end else if (init_pulse) begin
       applied_seq <= {head_seq_hi, head_seq_lo};
       applied_off <= head_off;
@@ -552,13 +620,14 @@ module bza_csr (
   // Interrupt status
   // A new event wins over a clear in the same cycle.
   reg quiesce_seen;
+  reg replay_done_seen;
   wire [IRQS-1:0] irq_set;
   wire [IRQS-1:0] irq_clear = (do_write && (word == W_IRQ_STATUS)) ? (wdata[IRQS-1:0] & byte_mask[IRQS-1:0]) : {IRQS{1'b0}};
   assign irq_set[IRQ_FATAL] = fatal_event && !fatal;
   assign irq_set[IRQ_ERRLOG] = log_pushed;
   assign irq_set[IRQ_ERRLOG_OVERFLOW] = log_dropped;
   assign irq_set[IRQ_QUIESCE_DONE] = quiesce_done && !quiesce_seen;
-  assign irq_set[IRQ_REPLAY_DONE] = 1'b0;
+  assign irq_set[IRQ_REPLAY_DONE] = rp_done && !replay_done_seen;
   assign irq_set[IRQ_RING_STALL] = cs_cnt_ring_stall;
 
   reg irq_q;
@@ -566,10 +635,12 @@ module bza_csr (
     if (!rst_n) begin
       irq_status <= {IRQS{1'b0}};
       quiesce_seen <= 1'b0;
+      replay_done_seen <= 1'b0;
       irq_q <= 1'b0;
     end else begin
       irq_status <= (irq_status & ~irq_clear) | irq_set;
       quiesce_seen <= quiesce_done;
+      replay_done_seen <= rp_done;
       irq_q <= |(irq_status & irq_enable);
     end
   end
@@ -589,6 +660,10 @@ module bza_csr (
   assign count_hit[C_STALE_REREAD] = ap_cnt_reread;
   assign count_hit[C_RING_STALLS] = cs_cnt_ring_stall;
   assign count_hit[C_GLITCHES] = pw_cnt_glitch;
+  assign count_hit[C_GC_LANDED] = ap_cnt_gc_landed;
+  assign count_hit[C_GC_DROPPED] = ap_cnt_gc_dropped;
+  assign count_hit[C_ROLLED_BACK] = jw_cnt_rolled_back;
+  assign count_hit[C_REPLAYED] = rp_cnt_replayed;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

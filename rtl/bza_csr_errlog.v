@@ -13,6 +13,12 @@ module bza_csr_errlog (
     ax_wr_err_id,
     rd_err_axi,
     rd_err_tag,
+    read_fatal,
+    rp_stop_valid,
+    rp_stop_reason,
+    rp_stop_off,
+    ap_err_gc,
+    ap_err_gc_tag,
     log_pop,
     log_clear_overflow,
     log_count,
@@ -38,6 +44,12 @@ module bza_csr_errlog (
   input wire [BZA_AXI_ID_W-1:0] ax_wr_err_id;
   input wire rd_err_axi;
   input wire [BZA_HTAG_W-1:0] rd_err_tag;
+  input wire read_fatal;
+  input wire rp_stop_valid;
+  input wire [3:0] rp_stop_reason;
+  input wire [BZA_RING_OFF_W-1:0] rp_stop_off;
+  input wire ap_err_gc;
+  input wire [BZA_GC_TAG_W-1:0] ap_err_gc_tag;
   input wire log_pop;
   input wire log_clear_overflow;
   output wire [4:0] log_count;
@@ -47,13 +59,15 @@ module bza_csr_errlog (
   output wire log_pushed;
   output wire log_dropped;
 
-  localparam integer SOURCES = 5;
+  localparam integer SOURCES = 8;
   localparam integer LOG_DEPTH = 16;
   localparam integer EVENT_DEPTH = 4;
   localparam integer CODE_W = 3;
   localparam integer DETAIL_W = 32;
-  localparam integer PAYLOAD_W = 2 * BZA_HTAG_W + BZA_PTAG_W + BZA_ROW_W + BZA_AXI_ID_W;
+  localparam integer STOP_W = 4 + BZA_RING_OFF_W;
+  localparam integer PAYLOAD_W = 2 * BZA_HTAG_W + BZA_PTAG_W + BZA_ROW_W + BZA_AXI_ID_W + STOP_W + BZA_GC_TAG_W;
   localparam integer EVENT_W = SOURCES + PAYLOAD_W;
+  localparam integer TAIL_W = STOP_W + BZA_GC_TAG_W;
   localparam integer ENTRY_W = CODE_W + BZA_HTAG_W + DETAIL_W;
   localparam [7:0] SLOT_NONE = 8'hFF;
 
@@ -63,11 +77,23 @@ module bza_csr_errlog (
   localparam [CODE_W-1:0] CODE_ROW_DOUBLE_FREE = 3'd3;
   localparam [CODE_W-1:0] CODE_AXI_WRITE_ERROR = 3'd4;
   localparam [CODE_W-1:0] CODE_AXI_READ_ERROR = 3'd5;
+  localparam [CODE_W-1:0] CODE_REPLAY_STOP = 3'd6;
+  localparam [CODE_W-1:0] CODE_GC_ERROR = 3'd7;
 
   // Event queue
   // One entry holds every error of one cycle, so a cycle with several errors
   // costs one slot and the log keeps them in code order.
-  wire [SOURCES-1:0] event_hits = {rd_err_axi, ax_wr_err, sm_err_dfree, pt_err_tag, in_err_invalid};
+  // Fatal reads carry host tag 0 and follow a host read error of the same cycle.
+  wire [SOURCES-1:0] event_hits = {
+    ap_err_gc,
+    rp_stop_valid,
+    read_fatal,
+    rd_err_axi,
+    ax_wr_err,
+    sm_err_dfree,
+    pt_err_tag,
+    in_err_invalid
+  };
   wire event_push = |event_hits;
   wire event_in_ready;
   wire event_valid;
@@ -84,7 +110,15 @@ module bza_csr_errlog (
       .in_valid(event_push),
       .in_ready(event_in_ready),
       .in_data({
-        event_hits, in_err_tag, pt_err_tag_value, sm_err_dfree_row, ax_wr_err_id, rd_err_tag
+        event_hits,
+        in_err_tag,
+        pt_err_tag_value,
+        sm_err_dfree_row,
+        ax_wr_err_id,
+        rd_err_tag,
+        rp_stop_reason,
+        rp_stop_off,
+        ap_err_gc_tag
       }),
       .out_valid(event_valid),
       .out_ready(event_pop),
@@ -95,9 +129,12 @@ module bza_csr_errlog (
   wire [SOURCES-1:0] head_hits = event_head[EVENT_W-1-:SOURCES];
   wire [BZA_HTAG_W-1:0] head_in_tag = event_head[PAYLOAD_W-1-:BZA_HTAG_W];
   wire [BZA_PTAG_W-1:0] head_prog_tag = event_head[PAYLOAD_W-BZA_HTAG_W-1-:BZA_PTAG_W];
-  wire [BZA_ROW_W-1:0] head_row = event_head[BZA_HTAG_W+BZA_AXI_ID_W+:BZA_ROW_W];
-  wire [BZA_AXI_ID_W-1:0] head_axi_id = event_head[BZA_HTAG_W+:BZA_AXI_ID_W];
-  wire [BZA_HTAG_W-1:0] head_rd_tag = event_head[BZA_HTAG_W-1:0];
+  wire [BZA_ROW_W-1:0] head_row = event_head[TAIL_W+BZA_HTAG_W+BZA_AXI_ID_W+:BZA_ROW_W];
+  wire [BZA_AXI_ID_W-1:0] head_axi_id = event_head[TAIL_W+BZA_HTAG_W+:BZA_AXI_ID_W];
+  wire [BZA_HTAG_W-1:0] head_rd_tag = event_head[TAIL_W+:BZA_HTAG_W];
+  wire [3:0] head_reason = event_head[BZA_GC_TAG_W+BZA_RING_OFF_W+:4];
+  wire [BZA_RING_OFF_W-1:0] head_stop_off = event_head[BZA_GC_TAG_W+:BZA_RING_OFF_W];
+  wire [BZA_GC_TAG_W-1:0] head_gc_tag = event_head[BZA_GC_TAG_W-1:0];
 
   // Pick lowest code
   reg [SOURCES-1:0] done_hits;
@@ -120,7 +157,19 @@ module bza_csr_errlog (
       entry = {
         CODE_AXI_WRITE_ERROR, {BZA_HTAG_W{1'b0}}, {(DETAIL_W - BZA_AXI_ID_W) {1'b0}}, head_axi_id
       };
-      default: entry = {CODE_AXI_READ_ERROR, head_rd_tag, {DETAIL_W{1'b0}}};
+      pick[4]: entry = {CODE_AXI_READ_ERROR, head_rd_tag, {DETAIL_W{1'b0}}};
+      pick[5]: entry = {CODE_AXI_READ_ERROR, {BZA_HTAG_W{1'b0}}, {DETAIL_W{1'b0}}};
+      pick[6]:
+      entry = {
+        CODE_REPLAY_STOP,
+        {BZA_HTAG_W{1'b0}},
+        {(DETAIL_W - 16 - BZA_RING_OFF_W) {1'b0}},
+        head_stop_off,
+        12'd0,
+        head_reason
+      };
+      default:
+      entry = {CODE_GC_ERROR, {BZA_HTAG_W{1'b0}}, {(DETAIL_W - BZA_GC_TAG_W) {1'b0}}, head_gc_tag};
     endcase
   end
 

@@ -5,6 +5,15 @@ module bza_pwr_ctl (
     rst_n,
     power_fail_n,
     cr_debounce,
+    jw_summary_done,
+    jw_idle,
+    jw_fatal,
+    ap_idle,
+    ap_fatal,
+    rp_busy,
+    rp_quiesced,
+    ax_rd_outstanding,
+    ax_wr_outstanding,
     pw_taken,
     pw_freeze,
     pw_cnt_glitch,
@@ -18,6 +27,15 @@ module bza_pwr_ctl (
   input wire rst_n;
   input wire power_fail_n;
   input wire [BZA_DEBOUNCE_W-1:0] cr_debounce;
+  input wire jw_summary_done;
+  input wire jw_idle;
+  input wire jw_fatal;
+  input wire ap_idle;
+  input wire ap_fatal;
+  input wire rp_busy;
+  input wire rp_quiesced;
+  input wire [4:0] ax_rd_outstanding;
+  input wire [4:0] ax_wr_outstanding;
   output wire pw_taken;
   output wire pw_freeze;
   output wire pw_cnt_glitch;
@@ -42,6 +60,7 @@ module bza_pwr_ctl (
   reg taken;
   reg glitch;
   wire [BZA_DEBOUNCE_W:0] low_next = {1'b0, low_count} + 1'b1;
+  wire take = !taken && !power_good && (low_next >= {1'b0, cr_debounce});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -53,7 +72,7 @@ module bza_pwr_ctl (
       if (!taken) begin
         if (!power_good) begin
           low_count <= low_next[BZA_DEBOUNCE_W-1:0];
-          if (low_next >= {1'b0, cr_debounce}) begin
+          if (take) begin
             taken <= 1'b1;
           end
         end else begin
@@ -69,6 +88,31 @@ module bza_pwr_ctl (
   assign pw_cnt_glitch = glitch;
 
   // Quiesce
-  assign quiesce_done = 1'b0;
+  // A power fail taken while replay walks the ring waits for replay alone,
+  // because the journal writer reports its summary as done when no journal
+  // was opened. After a fatal error no record can become durable, so the
+  // drain of the memory port is the end.
+  reg  replay_mode;
+  reg  done;
+  wire no_outstanding = (ax_rd_outstanding == 5'd0) && (ax_wr_outstanding == 5'd0);
+  wire replay_quiet = replay_mode && rp_quiesced;
+  wire journal_quiet = !replay_mode && !rp_busy && jw_summary_done && jw_idle && ap_idle;
+  wire fatal_quiet = (jw_fatal || ap_fatal) && no_outstanding;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_mode <= 1'b0;
+      done <= 1'b0;
+    end else begin
+      if (take) begin
+        replay_mode <= rp_busy;
+      end
+      if (taken && (replay_quiet || journal_quiet || fatal_quiet)) begin
+        done <= 1'b1;
+      end
+    end
+  end
+
+  assign quiesce_done = done;
 
 endmodule

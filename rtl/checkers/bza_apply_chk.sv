@@ -5,6 +5,7 @@ module bza_apply_chk (
     input logic rst_n,
     input logic jw_ap_valid,
     input logic [1:0] jw_ap_type,
+    input logic [31:0] jw_ap_mask,
     input logic [63:0] jw_ap_seq,
     input logic ap_rl_valid,
     input logic rl_ap_ready,
@@ -44,6 +45,17 @@ module bza_apply_chk (
     input logic [2:0] ap_rel_reason,
     input logic [63:0] ap_rel_seq,
     input logic ap_gc_rsp_valid,
+    input logic gc_rsp_ready,
+    input logic [7:0] ap_gc_rsp_tag,
+    input logic [1:0] ap_gc_rsp_result,
+    input logic cs_gc_err_valid,
+    input logic ap_cs_gc_err_ready,
+    input logic [7:0] cs_gc_err_tag,
+    input logic ap_err_gc,
+    input logic pw_freeze,
+    input logic ap_idle,
+    input logic ap_fatal,
+    input logic gc_beat,
     input logic ap_row_free_valid,
     input logic ap_slot_free_valid,
     input logic ap_applied_valid,
@@ -64,12 +76,17 @@ module bza_apply_chk (
 
   localparam logic [31:0] PPA_NONE = 32'hFFFF_FFFF;
   localparam logic [1:0] REC_COMMIT = 2'd1;
+  localparam logic [1:0] REC_GC = 2'd2;
+  localparam logic [1:0] GC_ERROR = 2'd2;
   localparam int WINDOWS = 8;
   localparam int SEQ_TRACK = 32;
 
+  // The disable condition samples rst_n on the clock
+  /* verilator lint_off SYNCASYNCNET */
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
+  /* verilator lint_on SYNCASYNCNET */
 
   // Handshake stability
   a_rl_stable :
@@ -96,6 +113,10 @@ module bza_apply_chk (
   assert property (ap_rel_valid && !ra_ap_rel_ready |=> ap_rel_valid && $stable(
       {ap_rel_ppa, ap_rel_reason, ap_rel_seq}
   ));
+  a_gc_rsp_stable :
+  assert property (ap_gc_rsp_valid && !gc_rsp_ready |=> ap_gc_rsp_valid && $stable(
+      {ap_gc_rsp_tag, ap_gc_rsp_result}
+  ));
 
   // Read data returns one cycle after the request
   a_new_data_timing :
@@ -113,19 +134,52 @@ module bza_apply_chk (
   a_w_no_overflow :
   assert property (w_push |-> w_in_ready);
 
-  // GC records are not built yet
-  a_commit_only :
-  assert property (jw_ap_valid |-> jw_ap_type == REC_COMMIT);
-  a_no_gc_request :
-  assert property (ap_rl_valid |-> !ap_rl_gc);
-  a_no_gc_response :
-  assert property (!ap_gc_rsp_valid);
+  // Record types
+  a_record_type :
+  assert property (jw_ap_valid |-> jw_ap_type == REC_COMMIT || jw_ap_type == REC_GC);
+  a_gc_one_mu :
+  assert property (jw_ap_valid && jw_ap_type == REC_GC |-> $onehot(jw_ap_mask));
+  a_gc_lock_one_mu :
+  assert property (ap_rl_valid && !ap_rl_unlock && ap_rl_gc |-> $onehot(ap_rl_mask));
+  a_gc_result_known :
+  assert property (ap_gc_rsp_valid |-> ap_gc_rsp_result != 2'd3);
 
   // Releases
   a_release_mapped :
   assert property (ap_rel_valid |-> ap_rel_ppa != PPA_NONE);
   a_release_reason :
-  assert property (ap_rel_valid |-> ap_rel_reason == 3'd0);
+  assert property (ap_rel_valid |-> ap_rel_reason == 3'd0 || ap_rel_reason == 3'd3
+      || ap_rel_reason == 3'd4);
+
+  // Nothing new after the freeze
+  a_no_release_after_freeze :
+  assert property ($rose(ap_rel_valid) |-> !$past(pw_freeze));
+  a_no_gc_response_after_freeze :
+  assert property (ap_gc_rsp_valid && !$past(
+      ap_gc_rsp_valid && !gc_rsp_ready
+  ) |-> !$past(
+      pw_freeze
+  ));
+  a_no_error_take_after_freeze :
+  assert property (pw_freeze |-> !ap_cs_gc_err_ready);
+  a_error_logged :
+  assert property (cs_gc_err_valid && ap_cs_gc_err_ready |=> ap_err_gc
+      && ap_gc_rsp_valid && ap_gc_rsp_result == GC_ERROR && ap_gc_rsp_tag == $past(
+      cs_gc_err_tag
+  ));
+
+  // Idle means nothing on any request port
+  a_idle_quiet :
+  assert property (ap_idle |-> !ap_rl_valid && !ap_aw_valid && !ap_w_valid && !ap_ar_valid
+      && !ap_sm_new_rd_valid);
+  a_fatal_sticky :
+  assert property (ap_fatal |=> ap_fatal);
+  a_fatal_no_new_window :
+  assert property (ap_fatal && !(ap_rl_valid && !ap_rl_unlock) |=> !(ap_rl_valid && !ap_rl_unlock));
+
+  // A GC beat never meets a commit beat
+  a_gc_beat_alone :
+  assert property (!(gc_beat && w_push));
 
   // Responses only when expected
   a_lock_response_expected :
@@ -190,8 +244,10 @@ module bza_apply_chk (
   a_applied_in_order :
   assert property (ap_applied_valid |-> seq_head != seq_tail
       && ap_applied_seq == seq_track[seq_head] + 64'd1);
+  // A release offered before the freeze may wait while later records finish.
   a_release_current_record :
-  assert property (ap_rel_valid |-> seq_head != seq_tail && ap_rel_seq == seq_track[seq_head]);
+  assert property (ap_rel_valid && !pw_freeze |-> seq_head != seq_tail
+      && ap_rel_seq == seq_track[seq_head]);
 
 endmodule
 
@@ -200,6 +256,7 @@ bind bza_apply bza_apply_chk u_apply_chk (
     .rst_n(rst_n),
     .jw_ap_valid(jw_ap_valid),
     .jw_ap_type(jw_ap_type),
+    .jw_ap_mask(jw_ap_mask),
     .jw_ap_seq(jw_ap_seq),
     .ap_rl_valid(ap_rl_valid),
     .rl_ap_ready(rl_ap_ready),
@@ -239,6 +296,17 @@ bind bza_apply bza_apply_chk u_apply_chk (
     .ap_rel_reason(ap_rel_reason),
     .ap_rel_seq(ap_rel_seq),
     .ap_gc_rsp_valid(ap_gc_rsp_valid),
+    .gc_rsp_ready(gc_rsp_ready),
+    .ap_gc_rsp_tag(ap_gc_rsp_tag),
+    .ap_gc_rsp_result(ap_gc_rsp_result),
+    .cs_gc_err_valid(cs_gc_err_valid),
+    .ap_cs_gc_err_ready(ap_cs_gc_err_ready),
+    .cs_gc_err_tag(cs_gc_err_tag),
+    .ap_err_gc(ap_err_gc),
+    .pw_freeze(pw_freeze),
+    .ap_idle(ap_idle),
+    .ap_fatal(ap_fatal),
+    .gc_beat(u_issue.gc_beat),
     .ap_row_free_valid(ap_row_free_valid),
     .ap_slot_free_valid(ap_slot_free_valid),
     .ap_applied_valid(ap_applied_valid),

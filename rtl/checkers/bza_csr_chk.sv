@@ -12,6 +12,13 @@ module bza_csr_chk (
     cr_init,
     cr_replay_start,
     cr_fatal,
+    ax_wr_err,
+    jw_fatal,
+    ap_fatal,
+    rd_fatal,
+    rp_fatal,
+    rp_init_valid,
+    ap_applied_valid,
     cr_debounce,
     log_count,
     log_overflow,
@@ -31,6 +38,13 @@ module bza_csr_chk (
   input logic cr_init;
   input logic cr_replay_start;
   input logic cr_fatal;
+  input logic ax_wr_err;
+  input logic jw_fatal;
+  input logic ap_fatal;
+  input logic rd_fatal;
+  input logic rp_fatal;
+  input logic rp_init_valid;
+  input logic ap_applied_valid;
   input logic [BZA_DEBOUNCE_W-1:0] cr_debounce;
   input logic [4:0] log_count;
   input logic log_overflow;
@@ -74,6 +88,16 @@ module bza_csr_chk (
   fatal_sticky :
   assert property (@(posedge clk) disable iff (!rst_n) cr_fatal |=> cr_fatal)
   else $error("FATAL cleared before reset");
+
+  fatal_from_every_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ax_wr_err || jw_fatal || ap_fatal || rd_fatal || rp_fatal |=> cr_fatal)
+  else $error("a fatal error did not set FATAL");
+
+  // Replay ends while the apply engine is idle
+  one_pointer_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rp_init_valid && ap_applied_valid))
+  else $error("replay and the apply engine moved the applied pointer together");
 
   debounce_nonzero :
   assert property (@(posedge clk) disable iff (!rst_n) cr_debounce != '0)

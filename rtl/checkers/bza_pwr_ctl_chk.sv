@@ -3,14 +3,34 @@
 module bza_pwr_ctl_chk (
     clk,
     rst_n,
+    power_good,
+    jw_summary_done,
+    jw_idle,
+    ap_idle,
+    jw_fatal,
+    ap_fatal,
+    rp_quiesced,
+    ax_rd_outstanding,
+    ax_wr_outstanding,
     pw_taken,
     pw_freeze,
     pw_cnt_glitch,
     quiesce_done
 );
 
+  localparam int QUIESCE_BOUND = 4096;
+
   input logic clk;
   input logic rst_n;
+  input logic power_good;
+  input logic jw_summary_done;
+  input logic jw_idle;
+  input logic ap_idle;
+  input logic jw_fatal;
+  input logic ap_fatal;
+  input logic rp_quiesced;
+  input logic [4:0] ax_rd_outstanding;
+  input logic [4:0] ax_wr_outstanding;
   input logic pw_taken;
   input logic pw_freeze;
   input logic pw_cnt_glitch;
@@ -44,6 +64,50 @@ module bza_pwr_ctl_chk (
   no_glitch_after_taken :
   assert property (@(posedge clk) disable iff (!rst_n) pw_taken |-> !pw_cnt_glitch)
   else $error("glitch counted after power fail was taken");
+
+  // Quiesce follows a taken power fail and one of its end conditions
+  quiesce_after_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) quiesce_done |-> pw_taken)
+  else $error("quiesce_done without a power fail");
+
+  quiesce_has_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      quiesce_done
+  ) |-> $past(
+      rp_quiesced
+      || (jw_summary_done && jw_idle && ap_idle)
+      || ((jw_fatal || ap_fatal) && ax_rd_outstanding == 5'd0 && ax_wr_outstanding == 5'd0)
+  ))
+  else $error("quiesce_done rose with no end condition");
+
+  // Cycles since the synchronized power_fail_n fell
+  // The count restarts at every fall before the power fail is taken, so it
+  // measures from the fall of the low run that was taken.
+  int   since_fall;
+  logic counting;
+  logic power_good_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_fall <= 0;
+      counting <= 1'b0;
+      power_good_q <= 1'b1;
+    end else begin
+      power_good_q <= power_good;
+      if (!pw_taken && power_good_q && !power_good) begin
+        counting   <= 1'b1;
+        since_fall <= 1;
+      end else if (!pw_taken && power_good) begin
+        counting <= 1'b0;
+      end else if (counting && !quiesce_done) begin
+        since_fall <= since_fall + 1;
+      end
+    end
+  end
+
+  quiesce_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      counting && !quiesce_done |-> since_fall <= QUIESCE_BOUND)
+  else $error("quiesce_done not raised within %0d cycles of power_fail_n falling", QUIESCE_BOUND);
 
   /* verilator lint_on SYNCASYNCNET */
 

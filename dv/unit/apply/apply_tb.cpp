@@ -38,8 +38,36 @@ struct Options {
   int pause_at = -1;        // record count at which APPLY_PAUSE is set
   int reset_at = -1;        // cycle at which reset is pulsed
   bool premapped = true;    // every LPN starts mapped
+  int gc_percent = 0;       // share of records that are GC remaps
+  int gc_hit_percent = 70;  // GC sources drawn from the expected map
+  int gc_error_percent = 0; // per-cycle chance of a refused GC request answer
+  int gc_ready_percent = 100;  // GC response port readiness
+  int freeze_at = -1;       // applied record count at which the power fail is taken
+  int freeze_extra = 6;     // records still made durable after the freeze
+  int read_error_at = -1;   // AXI read index that returns SLVERR
   double max_cycles_per_record = 0.0;  // throughput target, 0 = not measured
 };
+
+struct Release {
+  uint32_t ppa;
+  unsigned reason;
+  bool operator<(const Release& other) const {
+    return ppa != other.ppa ? ppa < other.ppa : reason < other.reason;
+  }
+  bool operator==(const Release& other) const { return ppa == other.ppa && reason == other.reason; }
+};
+
+struct GcAnswer {
+  unsigned tag;
+  unsigned result;
+};
+
+constexpr unsigned kRelOverwritten = 0;
+constexpr unsigned kRelGcSource = 3;
+constexpr unsigned kRelGcDropped = 4;
+constexpr unsigned kGcLanded = 0;
+constexpr unsigned kGcDropped = 1;
+constexpr unsigned kGcError = 2;
 
 struct Record {
   uint64_t seq = 0;
@@ -52,10 +80,16 @@ struct Record {
   uint32_t new_ppa[32] = {};
   uint32_t stale = 0;
   bool granted = false;
+  uint64_t grant_cycle = 0;
   int window = -1;
-  std::vector<uint32_t> released;
+  std::vector<Release> released;
   std::vector<unsigned> freed_rows;
   bool slot_freed = false;
+  bool gc = false;
+  bool answered = false;
+  uint32_t src = 0;
+  uint32_t dst = 0;
+  unsigned tag = 0;
 
   uint32_t chunk() const { return lpn >> 5; }
   unsigned first_group() const { return (lpn & 31) >> 2; }
@@ -73,6 +107,7 @@ struct Beat {
   uint64_t due = 0;
   bool last = false;
   uint64_t addr = 0;
+  bool error = false;
 };
 
 class Bench {
@@ -98,6 +133,10 @@ class Bench {
   void DriveInputs();
   void SampleBeforeEdge();
   void CreateRecord();
+  void CreateGcRecord();
+  void PushRecord(const Record& rec);
+  void CheckGcAnswers();
+  uint32_t Projected(uint32_t lpn) const;
   void Grant(Record& rec, int window);
   void CheckApplied(Record& rec);
   uint32_t Table(uint32_t lpn) const;
@@ -112,9 +151,41 @@ class Bench {
   int errors_ = 0;
   bool in_reset_ = false;
 
-  // Reference L2P map in record order and the DRAM image
+  // Reference L2P map in record order, the map after every record created,
+  // and the DRAM image
   std::map<uint32_t, uint32_t> reference_;
+  std::map<uint32_t, uint32_t> projected_;
   std::map<uint32_t, uint32_t> dram_;
+
+  // GC answers: record answers expected in record order, refused requests in
+  // the order offered, and what the response port showed
+  std::deque<GcAnswer> gc_expected_;
+  std::deque<GcAnswer> gc_seen_;
+  std::deque<unsigned> gc_errors_;
+  bool gc_error_offered_ = false;
+  unsigned gc_error_tag_ = 0;
+  bool gc_err_pulse_due_ = false;
+  unsigned gc_err_pulse_tag_ = 0;
+  int gc_landed_ = 0;
+  int gc_dropped_ = 0;
+  int gc_refused_ = 0;
+  int gc_count_pulses_[2] = {};
+
+  // Power fail and read error state
+  bool frozen_ = false;
+  uint64_t freeze_cycle_ = 0;
+  int created_at_freeze_ = 0;
+  bool prev_rel_valid_ = false;
+  bool prev_rel_taken_ = false;
+  bool prev_rsp_valid_ = false;
+  bool prev_rsp_taken_ = false;
+  int ar_count_ = 0;
+  bool read_error_sent_ = false;
+  uint64_t read_error_cycle_ = 0;
+  int fatal_pulses_ = 0;
+  bool fatal_seen_ = false;
+  int quiesce_rereads_ = 0;
+  uint64_t idle_cycles_ = 0;
 
   // Records pushed and not yet applied, oldest first
   std::deque<Record> records_;
@@ -161,6 +232,7 @@ class Bench {
   bool w_ready_ = false;
   bool ar_ready_ = false;
   bool rel_ready_ = false;
+  bool gc_ready_ = false;
 
   // Measurements
   uint64_t fwd_pulses_ = 0;
@@ -178,6 +250,11 @@ void Bench::Fail(const char* what, uint64_t value) {
                 static_cast<unsigned long long>(cycle_), what,
                 static_cast<unsigned long long>(value));
   }
+}
+
+uint32_t Bench::Projected(uint32_t lpn) const {
+  auto it = projected_.find(lpn);
+  return it == projected_.end() ? Initial(lpn) : it->second;
 }
 
 uint32_t Bench::Table(uint32_t lpn) const {
@@ -199,6 +276,12 @@ void Bench::ResetModels() {
   r_beats_.clear();
   // Writes that reached DRAM before the reset stay, so the reference restarts from it
   reference_ = dram_;
+  projected_ = dram_;
+  gc_expected_.clear();
+  gc_seen_.clear();
+  gc_errors_.clear();
+  gc_error_offered_ = false;
+  gc_err_pulse_due_ = false;
 }
 
 void Bench::CreateRecord() {
@@ -234,6 +317,42 @@ void Bench::CreateRecord() {
     }
   }
 
+  for (unsigned mu = 0; mu < 32; ++mu) {
+    if (rec.mask >> mu & 1) projected_[(chunk << 5) | mu] = rec.new_ppa[mu];
+  }
+  PushRecord(rec);
+}
+
+// A GC remap of one MU, whose source is usually what the map will hold when
+// the record applies
+void Bench::CreateGcRecord() {
+  Record rec;
+  rec.gc = true;
+  rec.slot = Draw(kSlots);
+  rec.seq = next_seq_;
+  next_seq_ += 1 + Draw(2);
+  rec.count = 1;
+  uint32_t chunk = opt_.chunks ? 0x1234 + Draw(opt_.chunks) : 0x40000 + created_;
+  unsigned offset = Draw(32);
+  rec.lpn = (chunk << 5) | offset;
+  rec.mask = 1u << offset;
+  next_off_ = (next_off_ + 3) & 0x3FFF;
+  rec.end_off = next_off_;
+  rec.tag = Draw(256);
+  rec.dst = next_ppa_++;
+  uint32_t expected = Projected(rec.lpn);
+  if (Chance(opt_.gc_hit_percent) && expected != kNone) {
+    rec.src = expected;
+  } else {
+    rec.src = Chance(50) ? (0x70000000u | Draw(1u << 20)) : (expected ^ (1u << Draw(32)));
+    if (rec.src == kNone || rec.src == rec.dst) rec.src = 0x60000000u | Draw(1u << 20);
+  }
+  if (rec.src == expected) projected_[rec.lpn] = rec.dst;
+  PushRecord(rec);
+}
+
+void Bench::PushRecord(const Record& pushed) {
+  Record rec = pushed;
   // MUs that a held window may still change are stale from the start
   for (const auto& w : window_) {
     if (w.held && w.chunk == rec.chunk()) rec.stale |= w.mask & rec.mask;
@@ -242,13 +361,16 @@ void Bench::CreateRecord() {
   ++created_;
 
   dut_->jw_ap_valid = 1;
-  dut_->jw_ap_type = 1;
+  dut_->jw_ap_type = rec.gc ? 2 : 1;
   dut_->jw_ap_slot = rec.slot;
   dut_->jw_ap_lpn = rec.lpn;
   dut_->jw_ap_count = rec.count;
   dut_->jw_ap_mask = rec.mask;
   dut_->jw_ap_seq = rec.seq;
   dut_->jw_ap_end_off = rec.end_off;
+  dut_->jw_ap_gc_src = rec.gc ? rec.src : static_cast<uint32_t>(rng_());
+  dut_->jw_ap_gc_dst = rec.gc ? rec.dst : static_cast<uint32_t>(rng_());
+  dut_->jw_ap_gc_tag = rec.gc ? rec.tag : Draw(256);
 }
 
 void Bench::Grant(Record& rec, int window) {
@@ -264,26 +386,85 @@ void Bench::Grant(Record& rec, int window) {
 }
 
 void Bench::CheckApplied(Record& rec) {
-  std::vector<uint32_t> expected;
+  std::vector<Release> expected;
+  std::sort(rec.released.begin(), rec.released.end());
+
+  // A GC remap lands only on its source and frees nothing of a slot
+  if (rec.gc) {
+    auto it = reference_.find(rec.lpn);
+    uint32_t now = it == reference_.end() ? Initial(rec.lpn) : it->second;
+    bool landed = now == rec.src;
+    if (landed) {
+      reference_[rec.lpn] = rec.dst;
+      expected.push_back({rec.src, kRelGcSource});
+      ++gc_landed_;
+    } else {
+      expected.push_back({rec.dst, kRelGcDropped});
+      ++gc_dropped_;
+    }
+    if (!rec.freed_rows.empty() || rec.slot_freed) Fail("GC record freed a row or a slot", rec.seq);
+    if (rec.answered) gc_expected_.push_back({rec.tag, landed ? kGcLanded : kGcDropped});
+    if (!frozen_) {
+      if (!rec.answered) Fail("GC record applied before its answer", rec.seq);
+      if (rec.released != expected) Fail("GC release differs from the model", rec.seq);
+    } else if (!rec.released.empty() && rec.released != expected) {
+      Fail("GC release under quiesce differs from the model", rec.seq);
+    }
+    CheckGcAnswers();
+    return;
+  }
+
   for (unsigned mu = 0; mu < 32; ++mu) {
     if (!(rec.mask >> mu & 1)) continue;
     uint32_t lpn = (rec.chunk() << 5) | mu;
     auto it = reference_.find(lpn);
     uint32_t old = it == reference_.end() ? Initial(lpn) : it->second;
-    if (old != kNone) expected.push_back(old);
+    if (old != kNone) expected.push_back({old, kRelOverwritten});
     reference_[lpn] = rec.new_ppa[mu];
   }
   std::sort(expected.begin(), expected.end());
-  std::sort(rec.released.begin(), rec.released.end());
-  if (expected != rec.released) Fail("released PPAs differ from the model", rec.seq);
   std::vector<unsigned> rows;
   for (unsigned g = rec.first_group(); g <= rec.last_group(); ++g) rows.push_back(rec.rows[g]);
   std::sort(rows.begin(), rows.end());
   std::sort(rec.freed_rows.begin(), rec.freed_rows.end());
-  if (rows != rec.freed_rows) Fail("freed rows differ from the record's rows", rec.seq);
-  if (!rec.slot_freed) Fail("applied before the slot was freed", rec.seq);
+  if (!frozen_) {
+    if (expected != rec.released) Fail("released PPAs differ from the model", rec.seq);
+    if (rows != rec.freed_rows) Fail("freed rows differ from the record's rows", rec.seq);
+    if (!rec.slot_freed) Fail("applied before the slot was freed", rec.seq);
+  } else {
+    // Quiesce may stop releases and frees at any point, but what it does
+    // release must be right
+    if (!std::includes(expected.begin(), expected.end(), rec.released.begin(), rec.released.end())) {
+      Fail("release under quiesce is not one of the record's old PPAs", rec.seq);
+    }
+    if (!std::includes(rows.begin(), rows.end(), rec.freed_rows.begin(), rec.freed_rows.end())) {
+      Fail("row freed under quiesce is not the record's", rec.seq);
+    }
+  }
   for (unsigned r : rec.freed_rows) free_rows_.push_back(r);
   slot_busy_[rec.slot] = false;
+}
+
+void Bench::CheckGcAnswers() {
+  while (!gc_seen_.empty()) {
+    const GcAnswer& seen = gc_seen_.front();
+    if (seen.result == kGcError) {
+      if (gc_errors_.empty()) {
+        Fail("GC error answer with no refused request", seen.tag);
+      } else {
+        if (gc_errors_.front() != seen.tag) Fail("GC error answer out of order", seen.tag);
+        gc_errors_.pop_front();
+      }
+    } else {
+      if (gc_expected_.empty()) return;
+      const GcAnswer& want = gc_expected_.front();
+      if (seen.tag != want.tag || seen.result != want.result) {
+        Fail("GC answer differs from the model", (uint64_t(seen.tag) << 8) | seen.result);
+      }
+      gc_expected_.pop_front();
+    }
+    gc_seen_.pop_front();
+  }
 }
 
 void Bench::DriveInputs() {
@@ -313,16 +494,42 @@ void Bench::DriveInputs() {
   d.ax_ap_w_ready = w_ready_;
   d.ax_ap_ar_ready = ar_ready_;
   d.ra_ap_rel_ready = rel_ready_;
-  d.gc_rsp_ready = 1;
-  d.pw_freeze = 0;
+  gc_ready_ = Chance(opt_.gc_ready_percent);
+  d.gc_rsp_ready = gc_ready_;
   d.cr_l2p_base = kL2pBase;
   d.cr_apply_pause = (opt_.pause_at >= 0 && applied_ >= opt_.pause_at && pause_cycles_ < 400);
+
+  // Power fail, with APPLY_PAUSE set as well to show that it is overridden
+  if (!frozen_ && !in_reset_ && opt_.freeze_at >= 0 && applied_ >= opt_.freeze_at) {
+    frozen_ = true;
+    freeze_cycle_ = cycle_;
+    created_at_freeze_ = created_;
+    std::printf("  %s: power fail taken at cycle %llu with %zu records pending\n", opt_.name.c_str(),
+                static_cast<unsigned long long>(cycle_), records_.size());
+  }
+  d.pw_freeze = frozen_;
+  if (frozen_) d.cr_apply_pause = 1;
+
+  // Refused GC requests, held until taken
+  if (!gc_error_offered_ && !in_reset_ && created_ < opt_.records && Chance(opt_.gc_error_percent)) {
+    gc_error_offered_ = true;
+    gc_error_tag_ = Draw(256);
+  }
+  d.cs_gc_err_valid = gc_error_offered_;
+  d.cs_gc_err_tag = gc_error_offered_ ? gc_error_tag_ : Draw(256);
 
   if (in_reset_) return;
 
   // Durable records
   int backlog = static_cast<int>(records_.size());
-  if (created_ < opt_.records && backlog < kBacklog && Chance(50)) CreateRecord();
+  int limit = frozen_ ? std::min(opt_.records, created_at_freeze_ + opt_.freeze_extra) : opt_.records;
+  if (created_ < limit && backlog < kBacklog && Chance(50)) {
+    if (Chance(opt_.gc_percent)) {
+      CreateGcRecord();
+    } else {
+      CreateRecord();
+    }
+  }
 
   // Window response two cycles after the handshake
   if (lock_pending_ && --lock_due_ == 0) {
@@ -337,7 +544,7 @@ void Bench::DriveInputs() {
   if (rows_due_) {
     rows_due_ = false;
     for (auto& rec : records_) {
-      if (rec.slot == rows_slot_ && rec.granted) {
+      if (rec.slot == rows_slot_ && rec.granted && !rec.gc) {
         for (int w = 0; w < 3; ++w) d.sm_ap_rows[w] = 0;
         for (unsigned g = 0; g < 8; ++g) {
           for (unsigned b = 0; b < 9; ++b) {
@@ -373,8 +580,13 @@ void Bench::DriveInputs() {
     r_beats_.pop_front();
     d.ax_ap_r_valid = 1;
     d.ax_ap_r_last = beat.last;
+    d.ax_ap_r_resp = beat.error ? 2 : 0;
     uint32_t lpn = static_cast<uint32_t>((beat.addr - kL2pBase) / 4);
     for (int lane = 0; lane < 4; ++lane) d.ax_ap_r_data[lane] = Table(lpn + lane);
+    if (beat.error) {
+      read_error_sent_ = true;
+      read_error_cycle_ = cycle_;
+    }
   }
 }
 
@@ -383,11 +595,68 @@ void Bench::SampleBeforeEdge() {
   if (in_reset_) {
     if (cycle_ > 0 && (d.ap_rl_valid || d.ap_aw_valid || d.ap_w_valid || d.ap_ar_valid || d.ap_rel_valid ||
         d.ap_sm_new_rd_valid || d.ap_applied_valid || d.ap_slot_free_valid ||
-        d.ap_row_free_valid || d.ap_sm_rows_rd_valid)) {
+        d.ap_row_free_valid || d.ap_sm_rows_rd_valid || d.ap_gc_rsp_valid || d.ap_cs_gc_err_ready ||
+        d.ap_err_gc || d.ap_fatal || d.ap_err_axi)) {
       Fail("valid output asserted during reset");
     }
+    prev_rel_valid_ = prev_rsp_valid_ = false;
     return;
   }
+
+  // Idle exactly when no record is waiting or in flight
+  bool model_idle = records_.empty() && !d.jw_ap_valid;
+  if (d.ap_idle != model_idle) Fail("ap_idle differs from the model", d.ap_idle);
+  if (d.ap_idle) ++idle_cycles_;
+
+  // Fatal state after a read error
+  if (d.ap_err_axi) {
+    ++fatal_pulses_;
+    if (!read_error_sent_) Fail("read error reported without an error response");
+  }
+  if (d.ap_fatal) fatal_seen_ = true;
+  if (fatal_seen_ && !d.ap_fatal) Fail("ap_fatal cleared");
+  if (read_error_sent_ && !d.ap_fatal && cycle_ > read_error_cycle_ + 2) Fail("read error did not set ap_fatal");
+  if (!read_error_sent_ && !write_error_sent_ && d.ap_fatal) Fail("ap_fatal without an error");
+
+  // Nothing new on the release and GC response ports after the freeze
+  bool rel_new = d.ap_rel_valid && (!prev_rel_valid_ || prev_rel_taken_);
+  bool rsp_new = d.ap_gc_rsp_valid && (!prev_rsp_valid_ || prev_rsp_taken_);
+  if (frozen_ && cycle_ > freeze_cycle_ && rel_new) Fail("release offered after the freeze", d.ap_rel_ppa);
+  if (frozen_ && cycle_ > freeze_cycle_ && rsp_new) Fail("GC answer offered after the freeze", d.ap_gc_rsp_tag);
+  if (frozen_ && d.ap_cs_gc_err_ready) Fail("refused GC request taken after the freeze");
+  prev_rel_valid_ = d.ap_rel_valid;
+  prev_rel_taken_ = d.ap_rel_valid && rel_ready_;
+  prev_rsp_valid_ = d.ap_gc_rsp_valid;
+  prev_rsp_taken_ = d.ap_gc_rsp_valid && gc_ready_;
+
+  // Refused GC requests and the error log pulse a cycle later
+  if (gc_err_pulse_due_) {
+    gc_err_pulse_due_ = false;
+    if (!d.ap_err_gc || d.ap_err_gc_tag != gc_err_pulse_tag_) Fail("GC error pulse missing", gc_err_pulse_tag_);
+  } else if (d.ap_err_gc) {
+    Fail("GC error pulse without a refused request");
+  }
+  if (d.cs_gc_err_valid && d.ap_cs_gc_err_ready) {
+    gc_errors_.push_back(gc_error_tag_);
+    gc_error_offered_ = false;
+    gc_err_pulse_due_ = true;
+    gc_err_pulse_tag_ = gc_error_tag_;
+    ++gc_refused_;
+  }
+  // A record answer is posted while its record heads the queue
+  if (rsp_new && d.ap_gc_rsp_result != kGcError) {
+    if (records_.empty() || !records_.front().gc || records_.front().answered) {
+      Fail("GC answer with no GC record at the head");
+    } else {
+      records_.front().answered = true;
+    }
+  }
+  if (d.ap_gc_rsp_valid && gc_ready_) {
+    gc_seen_.push_back({d.ap_gc_rsp_tag, d.ap_gc_rsp_result});
+    CheckGcAnswers();
+  }
+  if (d.ap_cnt_gc_landed) ++gc_count_pulses_[0];
+  if (d.ap_cnt_gc_dropped) ++gc_count_pulses_[1];
 
   // Window port
   if (d.ap_rl_valid && rl_ready_) {
@@ -426,6 +695,7 @@ void Bench::SampleBeforeEdge() {
         lock_pending_ = true;
         lock_due_ = 2;
         lock_grant_ = !overlap && free_window >= 0 && !Chance(opt_.deny_percent);
+        if (head->gc != static_cast<bool>(d.ap_rl_gc)) Fail("window request GC flag is wrong", head->seq);
         if (lock_grant_) {
           // Rotate the window choice to exercise every index
           for (int step = 0; step < kWindows; ++step) {
@@ -437,6 +707,7 @@ void Bench::SampleBeforeEdge() {
           }
           lock_window_ = free_window;
           Grant(*head, free_window);
+          head->grant_cycle = cycle_;
           lock_stale_ = head->stale;
         } else {
           lock_window_ = static_cast<int>(Draw(kWindows));
@@ -488,29 +759,51 @@ void Bench::SampleBeforeEdge() {
     }
   }
 
-  // AXI re-reads
+  // AXI re-reads and GC reads
   if (d.ap_ar_valid && ar_ready_) {
     if (d.ap_ar_rtag != 0) Fail("unexpected read tag", d.ap_ar_rtag);
     unsigned beats = d.ap_ar_len + 1u;
     uint64_t due = std::max(cycle_ + opt_.latency, last_r_due_ + 1);
+    bool error = ar_count_ == opt_.read_error_at;
     for (unsigned i = 0; i < beats; ++i) {
-      r_beats_.push_back(Beat{due + i, i + 1 == beats, d.ap_ar_addr + 16ull * i});
+      r_beats_.push_back(Beat{due + i, i + 1 == beats, d.ap_ar_addr + 16ull * i, error && i == 0});
     }
     last_r_due_ = due + beats - 1;
+    ++ar_count_;
+
+    // A GC read is one beat of a granted GC record's group
+    bool gc_read = false;
+    for (const auto& rec : records_) {
+      uint64_t addr = kL2pBase + 128ull * rec.chunk() + 16ull * rec.first_group();
+      if (rec.gc && rec.granted && d.ap_ar_addr == addr && d.ap_ar_len == 0) gc_read = true;
+    }
+    // Once every granted commit was granted after the freeze, no commit may re-read
+    bool all_late = frozen_;
+    for (const auto& rec : records_) {
+      if (!rec.gc && rec.granted && rec.grant_cycle <= freeze_cycle_) all_late = false;
+    }
+    if (!gc_read && all_late) {
+      ++quiesce_rereads_;
+      Fail("stale re-read of a commit granted during quiesce", d.ap_ar_addr);
+    }
   }
 
   // Completion outputs
+  // A release offered before the freeze may be taken after its record applied
   if (d.ap_rel_valid && rel_ready_) {
-    if (records_.empty()) {
-      Fail("release with no record in flight");
-    } else {
-      if (d.ap_rel_seq != records_.front().seq) Fail("release carries the wrong sequence number");
-      if (d.ap_rel_reason != 0) Fail("release reason is not OVERWRITTEN", d.ap_rel_reason);
-      records_.front().released.push_back(d.ap_rel_ppa);
+    Record* owner = nullptr;
+    for (auto& rec : records_) {
+      if (rec.seq == d.ap_rel_seq) owner = &rec;
+    }
+    if (!frozen_ && (records_.empty() || owner != &records_.front())) {
+      Fail("release carries the wrong sequence number", d.ap_rel_seq);
+    } else if (owner) {
+      owner->released.push_back({d.ap_rel_ppa, d.ap_rel_reason});
     }
   }
   if (d.ap_row_free_valid && !records_.empty()) records_.front().freed_rows.push_back(d.ap_row_free_row);
   if (d.ap_slot_free_valid && !records_.empty()) {
+    if (records_.front().gc) Fail("slot free for a GC record");
     if (d.ap_slot_free_slot != records_.front().slot) Fail("slot free names the wrong slot");
     records_.front().slot_freed = true;
   }
@@ -592,13 +885,22 @@ int Bench::Run() {
     }
     Cycle();
     if (errors_ > 10) break;
+    int target = frozen_ ? std::min(opt_.records, created_at_freeze_ + opt_.freeze_extra) : opt_.records;
+    if (frozen_ && created_ >= target && records_.empty()) break;
     if (write_error_sent_ && b_due_.empty() && r_beats_.empty() && cycle_ > last_b_due_ + 2000) break;
-    if (applied_ >= opt_.records && records_.empty()) break;
+    if (read_error_sent_ && b_due_.empty() && r_beats_.empty() && cycle_ > read_error_cycle_ + 2000) break;
+    if (applied_ >= opt_.records && records_.empty() && !gc_error_offered_) break;
   }
 
   // Final DRAM image against the reference
-  if (!write_error_sent_) {
-    if (applied_ < opt_.records) Fail("records left unapplied (hang)", opt_.records - applied_);
+  if (read_error_sent_) {
+    if (fatal_pulses_ != 1) Fail("read error not reported exactly once", fatal_pulses_);
+    if (applied_ >= opt_.records) Fail("every record applied after a read error");
+    if (dut_->ap_idle) Fail("idle with records stuck behind a read error");
+  } else if (!write_error_sent_) {
+    if (!records_.empty() || (!frozen_ && applied_ < opt_.records)) {
+      Fail("records left unapplied (hang)", opt_.records - applied_);
+    }
     for (const auto& entry : reference_) {
       if (Table(entry.first) != entry.second) {
         Fail("L2P entry differs from the model", entry.first);
@@ -609,6 +911,29 @@ int Bench::Run() {
     if (applied_ != opt_.error_at) Fail("records applied around the write error", applied_);
   }
   if (opt_.pause_at >= 0 && pause_cycles_ == 0) Fail("APPLY_PAUSE never reached paused");
+  if (opt_.read_error_at >= 0 && !read_error_sent_) Fail("the read error was never sent");
+  if (opt_.freeze_at >= 0 && !frozen_) Fail("the power fail was never taken");
+  if (!read_error_sent_ && !write_error_sent_ && !dut_->ap_idle) Fail("not idle at the end");
+
+  // GC answers and counters
+  CheckGcAnswers();
+  if (!gc_seen_.empty()) Fail("GC answers left unmatched", gc_seen_.size());
+  if (!frozen_ && !read_error_sent_ && !write_error_sent_ && opt_.reset_at < 0) {
+    if (!gc_expected_.empty()) Fail("GC answers missing", gc_expected_.size());
+    if (gc_error_offered_ || !gc_errors_.empty()) Fail("refused GC requests not answered");
+  }
+  if (!read_error_sent_ && !write_error_sent_ && opt_.reset_at < 0 &&
+      (gc_count_pulses_[0] != gc_landed_ || gc_count_pulses_[1] != gc_dropped_)) {
+    Fail("GC counter pulses differ from the model", (uint64_t(gc_count_pulses_[0]) << 32) | gc_count_pulses_[1]);
+  }
+  if (opt_.gc_percent > 0 && opt_.reset_at < 0 && !read_error_sent_ && (gc_landed_ == 0 || gc_dropped_ == 0)) {
+    Fail("GC test did not both land and drop");
+  }
+  if (opt_.gc_error_percent > 0 && gc_refused_ == 0) Fail("no refused GC request was answered");
+  if (opt_.gc_percent > 0) {
+    std::printf("  %s: %d GC landed, %d dropped, %d refused\n", opt_.name.c_str(), gc_landed_, gc_dropped_,
+                gc_refused_);
+  }
 
   std::printf("  %s: %d records, %llu cycles, %llu forwarded MUs, %llu re-reads\n",
               opt_.name.c_str(), applied_, static_cast<unsigned long long>(cycle_),
@@ -692,6 +1017,87 @@ int main(int argc, char** argv) {
   reset.reset_at = 6000;
   reset.records = 200;
   tests.push_back(reset);
+
+  Options gc = base;
+  gc.name = "gc";
+  gc.seed = 21;
+  gc.chunks = 2;
+  gc.records = 500;
+  gc.gc_percent = 40;
+  gc.gc_error_percent = 1;
+  gc.gc_ready_percent = 60;
+  tests.push_back(gc);
+
+  Options gc_dense = base;
+  gc_dense.name = "gc_dense";
+  gc_dense.seed = 22;
+  gc_dense.chunks = 1;
+  gc_dense.max_count = 6;
+  gc_dense.records = 500;
+  gc_dense.latency = 30;
+  gc_dense.premapped = false;
+  gc_dense.gc_percent = 70;
+  gc_dense.gc_hit_percent = 60;
+  gc_dense.gc_error_percent = 5;
+  gc_dense.gc_ready_percent = 30;
+  tests.push_back(gc_dense);
+
+  Options gc_pause = base;
+  gc_pause.name = "gc_pause";
+  gc_pause.seed = 23;
+  gc_pause.records = 200;
+  gc_pause.gc_percent = 30;
+  gc_pause.pause_at = 60;
+  tests.push_back(gc_pause);
+
+  Options quiesce = base;
+  quiesce.name = "quiesce";
+  quiesce.seed = 24;
+  quiesce.chunks = 1;
+  quiesce.records = 300;
+  quiesce.freeze_at = 40;
+  quiesce.freeze_extra = 12;
+  quiesce.ready_percent = 50;
+  tests.push_back(quiesce);
+
+  Options quiesce_gc = base;
+  quiesce_gc.name = "quiesce_gc";
+  quiesce_gc.seed = 25;
+  quiesce_gc.chunks = 2;
+  quiesce_gc.max_count = 8;
+  quiesce_gc.records = 300;
+  quiesce_gc.gc_percent = 50;
+  quiesce_gc.gc_error_percent = 3;
+  quiesce_gc.gc_ready_percent = 40;
+  quiesce_gc.freeze_at = 70;
+  quiesce_gc.freeze_extra = 16;
+  tests.push_back(quiesce_gc);
+
+  Options gc_read_error = base;
+  gc_read_error.name = "gc_read_error";
+  gc_read_error.seed = 26;
+  gc_read_error.records = 200;
+  gc_read_error.chunks = 0;
+  gc_read_error.gc_percent = 50;
+  gc_read_error.read_error_at = 20;
+  tests.push_back(gc_read_error);
+
+  Options reread_error = base;
+  reread_error.name = "reread_error";
+  reread_error.seed = 27;
+  reread_error.records = 200;
+  reread_error.chunks = 1;
+  reread_error.read_error_at = 3;
+  tests.push_back(reread_error);
+
+  Options gc_reset = base;
+  gc_reset.name = "gc_reset";
+  gc_reset.seed = 28;
+  gc_reset.records = 250;
+  gc_reset.gc_percent = 40;
+  gc_reset.gc_error_percent = 1;
+  gc_reset.reset_at = 5000;
+  tests.push_back(gc_reset);
 
   std::string only;
   for (int i = 1; i < argc; ++i) {

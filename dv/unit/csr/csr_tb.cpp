@@ -29,6 +29,10 @@ enum Counter {
   kStaleReread,
   kRingStalls,
   kGlitches,
+  kGcLanded,
+  kGcDropped,
+  kRolledBack,
+  kReplayed,
   kCounters
 };
 
@@ -36,7 +40,8 @@ const uint32_t kCounterReg[kCounters] = {
     BZA_REG_CNT_WRITES,     BZA_REG_CNT_READS,        BZA_REG_CNT_INVALID,
     BZA_REG_CNT_COMMITS,    BZA_REG_CNT_PROG_FAILS,   BZA_REG_CNT_RETIRED,
     BZA_REG_CNT_ABORTS,     BZA_REG_CNT_STALE_FWD,    BZA_REG_CNT_STALE_REREAD,
-    BZA_REG_CNT_RING_STALLS, BZA_REG_CNT_GLITCHES};
+    BZA_REG_CNT_RING_STALLS, BZA_REG_CNT_GLITCHES,    BZA_REG_CNT_GC_LANDED,
+    BZA_REG_CNT_GC_DROPPED, BZA_REG_CNT_ROLLED_BACK,  BZA_REG_CNT_REPLAYED};
 
 // Read-write registers: offset, implemented bits, reset value
 struct RwReg {
@@ -69,11 +74,9 @@ const uint32_t kReadOnly[] = {
     BZA_REG_ROWS_FREE,    BZA_REG_CNT_WRITES,       BZA_REG_CNT_GC_LANDED,
     BZA_REG_CNT_GC_DROPPED, BZA_REG_CNT_ROLLED_BACK, BZA_REG_CNT_REPLAYED};
 
-// Registers whose sources are not yet connected read 0
+// Registers that read 0 while their sources are quiet after reset
 const uint32_t kZeroRegs[] = {BZA_REG_REPLAY_STOP_OFF, BZA_REG_REPLAY_STOP_SEQ_LO,
-                              BZA_REG_REPLAY_STOP_SEQ_HI, BZA_REG_CNT_GC_LANDED,
-                              BZA_REG_CNT_GC_DROPPED, BZA_REG_CNT_ROLLED_BACK,
-                              BZA_REG_CNT_REPLAYED};
+                              BZA_REG_REPLAY_STOP_SEQ_HI};
 
 struct LogEntry {
   uint32_t head0;
@@ -92,6 +95,12 @@ struct Errors {
   uint32_t axi_id = 0;
   bool read_error = false;
   uint32_t read_tag = 0;
+  bool fatal_read = false;
+  bool replay_stop = false;
+  uint32_t stop_reason = 0;
+  uint32_t stop_off = 0;
+  bool gc_error = false;
+  uint32_t gc_tag = 0;
 };
 
 class Bench {
@@ -122,8 +131,12 @@ class Bench {
     check_error_log();
     report_.note("interrupts");
     check_interrupts();
+    report_.note("replay status, stop point and replay done interrupt");
+    check_replay(30);
     report_.note("fatal state");
     check_fatal();
+    report_.note("fatal reads of the apply engine, prefetch and replay");
+    check_fatal_sources();
     report_.note("reset in mid-traffic");
     pulses_on_ = true;
     for (int i = 0; i < 37; i++) tick();
@@ -156,6 +169,10 @@ class Bench {
   uint64_t durable_seq_ = 0;
   int init_pulses_ = 0;
   int replay_pulses_ = 0;
+  bool prev_rp_done_ = false;
+  uint32_t stop_reason_ = 0;
+  uint32_t stop_off_ = 0;
+  uint64_t stop_seq_ = 0;
 
   bool chance(int percent) { return int(rng_() % 100) < percent; }
 
@@ -191,6 +208,10 @@ class Bench {
     applied_seq_ = 0;
     applied_off_ = 0;
     pulses_on_ = false;
+    prev_rp_done_ = false;
+    stop_reason_ = 0;
+    stop_off_ = 0;
+    stop_seq_ = 0;
   }
 
   void quiet_inputs() {
@@ -214,6 +235,22 @@ class Bench {
     dut_->quiesce_done = 0;
     dut_->pw_taken = 0;
     dut_->ap_paused = 0;
+    dut_->ap_cnt_gc_landed = 0;
+    dut_->ap_cnt_gc_dropped = 0;
+    dut_->jw_cnt_rolled_back = 0;
+    dut_->rp_cnt_replayed = 0;
+    dut_->ap_err_gc = 0;
+    dut_->ap_fatal = 0;
+    dut_->ap_err_axi = 0;
+    dut_->rd_fatal = 0;
+    dut_->rp_busy = 0;
+    dut_->rp_done = 0;
+    dut_->rp_fatal = 0;
+    dut_->rp_stop_valid = 0;
+    dut_->rp_stop_reason = 0;
+    dut_->rp_stop_off = 0;
+    dut_->rp_stop_seq = 0;
+    dut_->rp_init_valid = 0;
   }
 
   // Drive one clock cycle of inputs and advance the model
@@ -222,7 +259,8 @@ class Bench {
         &dut_->in_cnt_write,    &dut_->in_cnt_read,     &dut_->in_err_invalid,
         &dut_->jw_cnt_commit,   &dut_->pt_cnt_prog_fail, &dut_->pt_cnt_retire,
         &dut_->pt_cnt_abort,    &dut_->ap_cnt_fwd,      &dut_->ap_cnt_reread,
-        &dut_->cs_cnt_ring_stall, &dut_->pw_cnt_glitch};
+        &dut_->cs_cnt_ring_stall, &dut_->pw_cnt_glitch, &dut_->ap_cnt_gc_landed,
+        &dut_->ap_cnt_gc_dropped, &dut_->jw_cnt_rolled_back, &dut_->rp_cnt_replayed};
     for (int c = 0; c < kCounters; c++) {
       bool hit = pulses_on_ && c != kInvalid && chance(30);
       *counter_inputs[c] = hit;
@@ -242,6 +280,16 @@ class Bench {
     dut_->ax_wr_err_id = e.axi_id;
     dut_->rd_err_axi = e.read_error;
     dut_->rd_err_tag = e.read_tag;
+    dut_->ap_err_axi = e.fatal_read;
+    dut_->rp_stop_valid = e.replay_stop;
+    if (e.replay_stop) {
+      dut_->rp_stop_reason = e.stop_reason;
+      dut_->rp_stop_off = e.stop_off;
+      stop_reason_ = e.stop_reason;
+      stop_off_ = e.stop_off;
+    }
+    dut_->ap_err_gc = e.gc_error;
+    dut_->ap_err_gc_tag = e.gc_error ? e.gc_tag : uint32_t(rng_() & 0xFF);
     if (e.invalid) {
       counter_[kInvalid]++;
       log_entry(1, e.invalid_tag, 0);
@@ -254,7 +302,14 @@ class Bench {
       fatal_ = true;
     }
     if (e.read_error) log_entry(5, e.read_tag, 0);
+    if (e.fatal_read) log_entry(5, 0, 0);
+    if (e.replay_stop) log_entry(6, 0, (e.stop_off << 16) | e.stop_reason);
+    if (e.gc_error) log_entry(7, 0, e.gc_tag);
     errors_next_ = Errors();
+
+    // Replay done raises its interrupt on the rising edge
+    if (dut_->rp_done && !prev_rp_done_) irq_status_ |= BZA_IRQ_REPLAY_DONE_MASK;
+    prev_rp_done_ = dut_->rp_done;
 
     dut_->eval();
     init_pulses_ += dut_->cr_init;
@@ -412,6 +467,21 @@ class Bench {
     dut_->ax_wr_outstanding = rng_() % 17;
     dut_->ap_paused = rng_() & 1;
     dut_->pw_taken = rng_() & 1;
+    dut_->rp_busy = rng_() & 1;
+    stop_reason_ = uint32_t(rng_() % 8);
+    stop_off_ = uint32_t(rng_() & BZA_RING_OFF_MASK);
+    stop_seq_ = rng_();
+    dut_->rp_stop_reason = stop_reason_;
+    dut_->rp_stop_off = stop_off_;
+    dut_->rp_stop_seq = stop_seq_;
+  }
+
+  uint32_t expected_status() {
+    uint32_t intake_open = (rw_[BZA_REG_CTRL] & 1) && !fatal_ && !dut_->pw_taken;
+    return intake_open | (uint32_t(dut_->ap_paused) << 1) | (uint32_t(dut_->pw_taken) << 2) |
+           (uint32_t(quiesce_) << 3) | (uint32_t(fatal_) << 4) | (uint32_t(dut_->rp_busy) << 5) |
+           (uint32_t(dut_->rp_done) << 6) | (stop_reason_ << 8) | (uint32_t(dut_->in_slots_used) << 16) |
+           (uint32_t(dut_->cs_backlog) << 24);
   }
 
   void check_status_and_pairs(int count) {
@@ -420,11 +490,7 @@ class Bench {
       uint32_t ctrl = uint32_t(rng_() & 3);
       write(BZA_REG_CTRL, ctrl, 1);
       rw_[BZA_REG_CTRL] = ctrl;
-      uint32_t intake_open = (rw_[BZA_REG_CTRL] & 1) && !fatal_ && !dut_->pw_taken;
-      uint32_t status = intake_open | (uint32_t(dut_->ap_paused) << 1) | (uint32_t(dut_->pw_taken) << 2) |
-                        (uint32_t(quiesce_) << 3) | (uint32_t(fatal_) << 4) |
-                        (uint32_t(dut_->in_slots_used) << 16) | (uint32_t(dut_->cs_backlog) << 24);
-      expect_read(BZA_REG_STATUS, status);
+      expect_read(BZA_REG_STATUS, expected_status());
       expect_read(BZA_REG_TAIL_OFF, dut_->cs_tail);
       expect_read(BZA_REG_DURABLE_OFF, dut_->jw_durable_off);
       expect_read(BZA_REG_ROWS_FREE, dut_->sm_rows_free);
@@ -435,9 +501,13 @@ class Bench {
       uint64_t old_next = next_seq_;
       expect_read(BZA_REG_DURABLE_SEQ_LO, uint32_t(durable_seq_));
       uint64_t old_durable = durable_seq_;
+      expect_read(BZA_REG_REPLAY_STOP_OFF, stop_off_);
+      expect_read(BZA_REG_REPLAY_STOP_SEQ_LO, uint32_t(stop_seq_));
+      uint64_t old_stop = stop_seq_;
       set_world();
       expect_read(BZA_REG_NEXT_SEQ_HI, uint32_t(old_next >> 32));
       expect_read(BZA_REG_DURABLE_SEQ_HI, uint32_t(old_durable >> 32));
+      expect_read(BZA_REG_REPLAY_STOP_SEQ_HI, uint32_t(old_stop >> 32));
     }
   }
 
@@ -524,6 +594,12 @@ class Bench {
     e.axi_id = rng_() & 1;
     e.read_error = chance(50);
     e.read_tag = rng_() & 0xFFFF;
+    e.fatal_read = chance(20);
+    e.replay_stop = chance(30);
+    e.stop_reason = 1 + uint32_t(rng_() % 7);
+    e.stop_off = uint32_t(rng_() & BZA_RING_OFF_MASK);
+    e.gc_error = chance(40);
+    e.gc_tag = uint32_t(rng_() & 0xFF);
     errors_next_ = e;
     tick();
   }
@@ -577,15 +653,19 @@ class Bench {
     for (int i = 0; i < 5; i++) {
       Errors e;
       e.invalid = e.prog_tag = e.double_free = e.read_error = true;
+      e.fatal_read = e.replay_stop = e.gc_error = true;
+      e.stop_reason = 6;
+      e.stop_off = uint32_t(rng_() & BZA_RING_OFF_MASK);
+      e.gc_tag = uint32_t(rng_() & 0xFF);
       errors_next_ = e;
       tick();
     }
     for (int k = 0; k < 80; k++) tick();
     uint32_t status = read(BZA_REG_ERRLOG_STATUS);
     uint32_t held = status & BZA_ERRLOG_STATUS_ENTRIES_MASK;
-    if (held < 20 && !(status & BZA_ERRLOG_STATUS_OVERFLOW_MASK))
-      report_.fail("%u of 20 entries held without OVERFLOW", held);
-    if (held < 20 && !(read(BZA_REG_IRQ_STATUS) & BZA_IRQ_ERRLOG_OVERFLOW_MASK))
+    if (held < 35 && !(status & BZA_ERRLOG_STATUS_OVERFLOW_MASK))
+      report_.fail("%u of 35 entries held without OVERFLOW", held);
+    if (held < 35 && !(read(BZA_REG_IRQ_STATUS) & BZA_IRQ_ERRLOG_OVERFLOW_MASK))
       report_.fail("lost entries did not set IRQ bit 2");
     counter_[kInvalid] = read(BZA_REG_CNT_INVALID);
     for (int i = 0; i < 20; i++) write(BZA_REG_ERRLOG_POP, 0x3, 0x1);
@@ -634,6 +714,100 @@ class Bench {
       log_.clear();
       for (int i = 0; i < 6; i++) write(BZA_REG_ERRLOG_POP, 0x1, 0x1);
     }
+  }
+
+  void check_replay(int rounds) {
+    for (int round = 0; round < rounds; round++) {
+      // Status follows the replay engine
+      dut_->rp_busy = chance(50);
+      dut_->rp_done = chance(50);
+      stop_reason_ = uint32_t(rng_() % 8);
+      dut_->rp_stop_reason = stop_reason_;
+      tick();
+      expect_read(BZA_REG_STATUS, expected_status());
+
+      // The stop point is logged with its reason and offset
+      Errors e;
+      e.replay_stop = true;
+      e.stop_reason = 1 + uint32_t(rng_() % 7);
+      e.stop_off = uint32_t(rng_() & BZA_RING_OFF_MASK);
+      errors_next_ = e;
+      stop_seq_ = rng_();
+      dut_->rp_stop_seq = stop_seq_;
+      tick();
+      for (int k = 0; k < 8; k++) tick();
+      expect_read(BZA_REG_REPLAY_STOP_OFF, stop_off_);
+      expect_read(BZA_REG_REPLAY_STOP_SEQ_LO, uint32_t(stop_seq_));
+      expect_read(BZA_REG_REPLAY_STOP_SEQ_HI, uint32_t(stop_seq_ >> 32));
+      pop_and_compare(int(log_.size()));
+
+      // A finished replay loads the applied pointer from its stop point
+      if (chance(50)) {
+        dut_->rp_init_valid = 1;
+        tick();
+        dut_->rp_init_valid = 0;
+        applied_seq_ = stop_seq_;
+        applied_off_ = stop_off_;
+        dut_->rp_stop_seq = rng_();
+        dut_->rp_stop_off = rng_() & BZA_RING_OFF_MASK;
+        stop_seq_ = dut_->rp_stop_seq;
+        stop_off_ = dut_->rp_stop_off;
+      }
+      expect_read(BZA_REG_APPLIED_OFF, applied_off_);
+      expect_read(BZA_REG_APPLIED_SEQ_LO, uint32_t(applied_seq_));
+      expect_read(BZA_REG_APPLIED_SEQ_HI, uint32_t(applied_seq_ >> 32));
+
+      // Replay done interrupt on the rising edge only
+      uint32_t enable = uint32_t(rng_()) & BZA_IRQ_ALL_MASK;
+      write(BZA_REG_IRQ_ENABLE, enable, 0x1);
+      rw_[BZA_REG_IRQ_ENABLE] = enable;
+      expect_read(BZA_REG_IRQ_STATUS, irq_status_);
+      for (int k = 0; k < 3; k++) tick();
+      if (dut_->irq != ((irq_status_ & enable) != 0)) report_.fail("irq differs after replay status");
+      if (chance(50)) {
+        write(BZA_REG_IRQ_STATUS, BZA_IRQ_REPLAY_DONE_MASK, 0x1);
+        irq_status_ &= ~BZA_IRQ_REPLAY_DONE_MASK;
+        expect_read(BZA_REG_IRQ_STATUS, irq_status_);
+      }
+    }
+    dut_->rp_busy = 0;
+    dut_->rp_done = 0;
+    tick();
+    write(BZA_REG_IRQ_STATUS, BZA_IRQ_ALL_MASK, 0xF);
+    irq_status_ = 0;
+    expect_read(BZA_REG_IRQ_STATUS, 0);
+  }
+
+  // Each fatal level sets FATAL and IRQ bit 0, and a prefetch read error also
+  // logs one AXI_READ_ERROR with host tag 0 however long it stays high
+  void check_fatal_sources() {
+    for (int source = 0; source < 3; source++) {
+      reset();
+      write(BZA_REG_CTRL, 1, 0x1);
+      rw_[BZA_REG_CTRL] = 1;
+      for (int k = 0; k < 5; k++) tick();
+      if (read(BZA_REG_STATUS) & BZA_STATUS_FATAL_MASK) report_.fail("FATAL set before the error");
+      uint8_t* level[3] = {&dut_->ap_fatal, &dut_->rd_fatal, &dut_->rp_fatal};
+      *level[source] = 1;
+      if (source == 0) {
+        Errors e;
+        e.fatal_read = true;
+        errors_next_ = e;
+      } else if (source == 1) {
+        log_entry(5, 0, 0);
+      }
+      if (!fatal_) irq_status_ |= BZA_IRQ_FATAL_MASK;
+      fatal_ = true;
+      for (int k = 0; k < 20; k++) tick();
+      check_outputs();
+      uint32_t status = read(BZA_REG_STATUS);
+      if (!(status & BZA_STATUS_FATAL_MASK) || (status & BZA_STATUS_INTAKE_OPEN_MASK))
+        report_.fail("STATUS %08x after fatal source %d", status, source);
+      expect_read(BZA_REG_IRQ_STATUS, irq_status_);
+      pop_and_compare(int(log_.size()) + 1);
+      *level[source] = 0;
+    }
+    reset();
   }
 
   void check_fatal() {

@@ -13,23 +13,50 @@
 
 namespace {
 
+// Inputs from the rest of the block in one cycle
+struct World {
+  bool summary_done = false;
+  bool journal_idle = false;
+  bool journal_fatal = false;
+  bool apply_idle = false;
+  bool apply_fatal = false;
+  bool replay_busy = false;
+  bool replay_quiesced = false;
+  int reads = 0;
+  int writes = 0;
+};
+
 // Reference power input stage: two-flop synchronizer, then a low run that
-// reaches the debounce count is taken and a shorter run is a glitch
+// reaches the debounce count is taken and a shorter run is a glitch. After the
+// take, quiesce ends on replay's own quiesce if replay was walking, on a
+// durable summary with the apply engine idle otherwise, or on a fatal error
+// once the memory port has drained.
 struct Model {
   int stage1 = 1;
   int stage2 = 1;
   int run = 0;
   bool taken = false;
   bool glitch = false;
+  bool replay_mode = false;
+  bool done = false;
 
   void reset() { *this = Model(); }
 
-  void clock(int pin, int debounce) {
+  void clock(int pin, int debounce, const World& w) {
     glitch = false;
+    if (taken) {
+      bool replay_end = replay_mode && w.replay_quiesced;
+      bool journal_end = !replay_mode && !w.replay_busy && w.summary_done && w.journal_idle && w.apply_idle;
+      bool fatal_end = (w.journal_fatal || w.apply_fatal) && w.reads == 0 && w.writes == 0;
+      if (replay_end || journal_end || fatal_end) done = true;
+    }
     if (!taken) {
       if (!stage2) {
         run++;
-        if (run >= debounce) taken = true;
+        if (run >= debounce) {
+          taken = true;
+          replay_mode = w.replay_busy;
+        }
       } else {
         glitch = run > 0;
         run = 0;
@@ -37,6 +64,70 @@ struct Model {
     }
     stage2 = stage1;
     stage1 = pin;
+  }
+};
+
+// How the rest of the block ends its quiesce in one episode
+enum class Ending { kJournal, kNeverOpened, kReplay, kJournalFatal, kApplyFatal, kCount };
+
+const char* const kEndingName[] = {"journal", "never opened", "replay", "journal fatal", "apply fatal"};
+
+struct Environment {
+  Ending ending = Ending::kJournal;
+  int summary_at = 0;   // cycles after the take
+  int idle_at = 0;
+  int fatal_at = 0;     // negative: before the take
+  int drained_at = 0;
+  World world;
+
+  // Drive one cycle; since is the number of cycles since the take, or -1
+  World step(std::mt19937_64& rng, int since) {
+    World& w = world;
+    bool after = since >= 0;
+    w.journal_idle = after && since >= summary_at ? true : (rng() % 4 != 0);
+    w.apply_idle = after && since >= idle_at ? true : (rng() % 3 == 0);
+    w.reads = int(rng() % 17);
+    w.writes = int(rng() % 17);
+    switch (ending) {
+      case Ending::kJournal:
+        w.summary_done = after && since >= summary_at;
+        break;
+      case Ending::kNeverOpened:
+        w.summary_done = after;
+        w.apply_idle = true;
+        break;
+      case Ending::kReplay:
+        // The journal writer calls a journal that was never opened done at
+        // once, which must not end a replay quiesce
+        w.summary_done = after;
+        w.apply_idle = true;
+        w.journal_idle = true;
+        w.replay_quiesced = after && since >= summary_at;
+        w.replay_busy = !w.replay_quiesced;
+        break;
+      case Ending::kJournalFatal:
+      case Ending::kApplyFatal: {
+        bool fatal = since >= fatal_at || (fatal_at < 0 && rng() % 64 == 0) || w.journal_fatal || w.apply_fatal;
+        if (ending == Ending::kJournalFatal) {
+          w.journal_fatal = fatal;
+        } else {
+          w.apply_fatal = fatal;
+        }
+        w.summary_done = false;
+        if (after && since >= drained_at) {
+          w.reads = 0;
+          w.writes = 0;
+        } else if (rng() % 2) {
+          w.reads = 1 + int(rng() % 16);
+        } else {
+          w.writes = 1 + int(rng() % 16);
+        }
+        break;
+      }
+      default:
+        break;
+    }
+    return w;
   }
 };
 
@@ -56,7 +147,11 @@ class Bench {
       int debounce = e < 4 ? fixed[e] : 1 + int(rng_() % 255);
       episode(debounce);
     }
-    report_.note("%d glitches and %d power fails checked", glitches_, taken_);
+    report_.note("%d glitches, %d power fails and %d quiesces checked", glitches_, taken_, quiesced_);
+    for (int k = 0; k < int(Ending::kCount); k++) {
+      report_.note("%d quiesces ended by %s", ending_count_[k], kEndingName[k]);
+      if (ending_count_[k] < 3) report_.fail("too few quiesces ended by %s", kEndingName[k]);
+    }
     if (glitches_ < 100 || taken_ < 20) report_.fail("too few glitches or power fails");
     return report_.failed() ? 1 : 0;
   }
@@ -67,8 +162,13 @@ class Bench {
   std::unique_ptr<Vbza_pwr_ctl> dut_;
   bza::Reporter report_;
   Model model_;
+  Environment env_;
+  World world_;
+  int since_take_ = -1;
   int glitches_ = 0;
   int taken_ = 0;
+  int quiesced_ = 0;
+  int ending_count_[int(Ending::kCount)] = {};
 
   // Assert reset with a falling edge, so the asynchronous reset fires even from a
   // random power-up state
@@ -78,6 +178,7 @@ class Bench {
     dut_->rst_n = 0;
     dut_->power_fail_n = 1;
     dut_->cr_debounce = debounce;
+    drive(World());
     dut_->eval();
     for (int i = 0; i < 3; i++) {
       dut_->clk = 0;
@@ -92,18 +193,47 @@ class Bench {
     dut_->eval();
     dut_->rst_n = 1;
     model_.reset();
+    since_take_ = -1;
+  }
+
+  void drive(const World& w) {
+    dut_->jw_summary_done = w.summary_done;
+    dut_->jw_idle = w.journal_idle;
+    dut_->jw_fatal = w.journal_fatal;
+    dut_->ap_idle = w.apply_idle;
+    dut_->ap_fatal = w.apply_fatal;
+    dut_->rp_busy = w.replay_busy;
+    dut_->rp_quiesced = w.replay_quiesced;
+    dut_->ax_rd_outstanding = w.reads;
+    dut_->ax_wr_outstanding = w.writes;
+  }
+
+  void pick_environment() {
+    env_ = Environment();
+    env_.ending = Ending(rng_() % int(Ending::kCount));
+    env_.summary_at = 1 + int(rng_() % 2500);
+    env_.idle_at = int(rng_() % 2500);
+    env_.fatal_at = int(rng_() % 1000) - 300;
+    env_.drained_at = int(rng_() % 2000);
+    if (env_.ending == Ending::kReplay) env_.world.replay_busy = true;
   }
 
   void cycle(int pin, int debounce) {
     dut_->power_fail_n = pin;
+    world_ = env_.step(rng_, since_take_);
+    drive(world_);
     dut_->eval();
     if (dut_->pw_taken != model_.taken) report_.fail("taken %d expected %d", dut_->pw_taken, model_.taken);
     if (dut_->pw_freeze != model_.taken) report_.fail("freeze differs from taken");
     if (dut_->pw_cnt_glitch != model_.glitch)
       report_.fail("glitch pulse %d expected %d", dut_->pw_cnt_glitch, model_.glitch);
-    if (dut_->quiesce_done) report_.fail("quiesce_done raised");
+    if (dut_->quiesce_done != model_.done)
+      report_.fail("quiesce_done %d expected %d (%s)", dut_->quiesce_done, model_.done,
+                   kEndingName[int(env_.ending)]);
     if (model_.glitch) glitches_++;
-    model_.clock(pin, debounce);
+    model_.clock(pin, debounce, world_);
+    if (since_take_ >= 0) since_take_++;
+    if (model_.taken && since_take_ < 0) since_take_ = 0;
     dut_->clk = 1;
     context_->timeInc(1);
     dut_->eval();
@@ -114,8 +244,9 @@ class Bench {
   }
 
   void episode(int debounce) {
+    pick_environment();
     reset(debounce);
-    report_.note("debounce %d", debounce);
+    report_.note("debounce %d, quiesce ended by %s", debounce, kEndingName[int(env_.ending)]);
     bool was_taken = false;
     // Lows just short of, at and past the debounce count, then more after the take
     for (int pulse = 0; pulse < 40; pulse++) {
@@ -135,6 +266,15 @@ class Bench {
       }
     }
     for (int i = 0; i < 10; i++) cycle(1, debounce);
+
+    // Let the quiesce finish, with power_fail_n bouncing as the rails fall
+    for (int i = 0; i < 3000 && model_.taken && !model_.done; i++) cycle(int(rng_() % 2), debounce);
+    if (model_.taken) {
+      if (!model_.done) report_.fail("environment never ended the quiesce");
+      quiesced_++;
+      ending_count_[int(env_.ending)]++;
+    }
+    for (int i = 0; i < 5; i++) cycle(1, debounce);
   }
 };
 
