@@ -14,6 +14,7 @@ module bza_commit_seq (
     cs_rl_seq_slot,
     pt_retire_cnt,
     pt_rollback_vec,
+    rl_pf_vec,
     cs_pt_retire_take_valid,
     cs_pt_retire_take_cnt,
     cs_pt_rollback_take_valid,
@@ -81,6 +82,7 @@ module bza_commit_seq (
   output wire [BZA_SLOT_W-1:0] cs_rl_seq_slot;
   input wire [3:0] pt_retire_cnt;
   input wire [BZA_SLOTS-1:0] pt_rollback_vec;
+  input wire [BZA_SLOTS-1:0] rl_pf_vec;
   output wire cs_pt_retire_take_valid;
   output wire [3:0] cs_pt_retire_take_cnt;
   output wire cs_pt_rollback_take_valid;
@@ -277,7 +279,10 @@ module bza_commit_seq (
     end else begin
       ready_q <= rl_ready_vec;
       picked_q <= (picked_q | (pick_commit ? grant : {BZA_SLOTS{1'b0}})) & rl_ready_vec;
-      rollback_q <= pt_rollback_vec;
+      // An aborted slot is rolled back only after its prefetch is complete,
+      // because a late prefetch unlock would otherwise mark the slot's next
+      // user as prefetched.
+      rollback_q <= pt_rollback_vec & rl_pf_vec;
       rollback_picked_q <= (rollback_picked_q | (pick_rollback ? rollback_grant : {BZA_SLOTS{1'b0}}))
           & pt_rollback_vec;
       if (pick_commit) begin

@@ -116,6 +116,7 @@ module bza_jw_build (
     input [BZA_CHUNK_MUS-1:0] mask;
     integer group;
     begin
+      touched = {BZA_GROUPS{1'b0}};
       for (group = 0; group < BZA_GROUPS; group = group + 1) begin
         touched[group] = |mask[group*BZA_LANES+:BZA_LANES];
       end

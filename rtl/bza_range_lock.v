@@ -43,7 +43,8 @@ module bza_range_lock (
     ap_slot_free_slot,
     jw_slot_free_valid,
     jw_slot_free_slot,
-    rl_ready_vec
+    rl_ready_vec,
+    rl_pf_vec
 );
 
 
@@ -98,6 +99,7 @@ module bza_range_lock (
   input wire jw_slot_free_valid;
   input wire [BZA_SLOT_W-1:0] jw_slot_free_slot;
   output wire [BZA_SLOTS-1:0] rl_ready_vec;
+  output wire [BZA_SLOTS-1:0] rl_pf_vec;
 
   // Requesters
   localparam integer REQ_INTAKE = 0;
@@ -534,8 +536,10 @@ module bza_range_lock (
   generate
     if (SLOTS < BZA_SLOTS) begin : g_ready_pad
       assign rl_ready_vec = {{(BZA_SLOTS - SLOTS) {1'b0}}, slot_ready};
+      assign rl_pf_vec = {{(BZA_SLOTS - SLOTS) {1'b0}}, slot_pfdone};
     end else begin : g_ready_full
       assign rl_ready_vec = slot_ready;
+      assign rl_pf_vec = slot_pfdone;
     end
   endgenerate
 

@@ -386,7 +386,7 @@ module bza_replay (
       rp_fatal <= 1'b0;
     end else begin
       rp_init_valid <= 1'b0;
-      rp_stop_valid  <= 1'b0;
+      rp_stop_valid <= 1'b0;
 
       if (zero_b && (ax_rp_b_resp != BZA_AXI_OKAY)) begin
         run_fatal <= 1'b1;

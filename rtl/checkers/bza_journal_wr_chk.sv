@@ -195,7 +195,7 @@ module bza_journal_wr_chk (
   else $error("W last after %0d beats, AW length %0d", w_beats + 1, aw_lens[aw_rd[5:0]] + 1);
 
   aw_ahead_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(7'(aw_wr - aw_rd)) <= AW_SLOTS)
+  assert property (@(posedge clk) disable iff (!rst_n) int'(aw_wr - aw_rd) <= AW_SLOTS)
   else $error("more AW bursts ahead of W than the checker tracks");
 
   // Queues never refuse a push

@@ -264,6 +264,7 @@ module tb_journal_unit (
       .cs_rl_seq_slot(cs_rl_seq_slot),
       .pt_retire_cnt(pt_retire_cnt),
       .pt_rollback_vec(pt_rollback_vec),
+      .rl_pf_vec({BZA_SLOTS{1'b1}}),
       .cs_pt_retire_take_valid(cs_pt_retire_take_valid),
       .cs_pt_retire_take_cnt(cs_pt_retire_take_cnt),
       .cs_pt_rollback_take_valid(cs_pt_rollback_take_valid),
