@@ -97,8 +97,8 @@ module bza_awc_top (
     irq
 );
 
-`include "bza_params.vh"
-`include "bza_defs.vh"
+  `include "bza_params.vh"
+  `include "bza_defs.vh"
 
   input wire clk;
   input wire rst_n;
@@ -238,10 +238,18 @@ module bza_awc_top (
   wire [BZA_AXI_LEN_W-1:0] ap_aw_len;
   wire ap_aw_valid;
   wire ap_cnt_fwd;
+  wire ap_cnt_gc_dropped;
+  wire ap_cnt_gc_landed;
   wire ap_cnt_reread;
+  wire ap_cs_gc_err_ready;
+  wire ap_err_axi;
+  wire ap_err_gc;
+  wire [BZA_GC_TAG_W-1:0] ap_err_gc_tag;
+  wire ap_fatal;
   wire [1:0] ap_gc_rsp_result;
   wire [BZA_GC_TAG_W-1:0] ap_gc_rsp_tag;
   wire ap_gc_rsp_valid;
+  wire ap_idle;
   wire ap_paused;
   wire [BZA_PPA_W-1:0] ap_rel_ppa;
   wire [2:0] ap_rel_reason;
@@ -290,11 +298,15 @@ module bza_awc_top (
   wire [BZA_RTAG_W-1:0] ax_rd_r_rtag;
   wire ax_rd_r_valid;
   wire ax_rp_ar_ready;
+  wire ax_rp_aw_ready;
+  wire [1:0] ax_rp_b_resp;
+  wire ax_rp_b_valid;
   wire [BZA_AXI_DATA_W-1:0] ax_rp_r_data;
   wire ax_rp_r_last;
   wire [1:0] ax_rp_r_resp;
   wire [BZA_RTAG_W-1:0] ax_rp_r_rtag;
   wire ax_rp_r_valid;
+  wire ax_rp_w_ready;
   wire ax_wr_err;
   wire [BZA_AXI_ID_W-1:0] ax_wr_err_id;
   wire [4:0] ax_wr_outstanding;
@@ -314,14 +326,23 @@ module bza_awc_top (
   wire [BZA_RETRY_W-1:0] cr_retry_limit;
   wire [4:0] cs_backlog;
   wire cs_cnt_ring_stall;
+  wire [BZA_GC_TAG_W-1:0] cs_gc_err_tag;
+  wire cs_gc_err_valid;
   wire [BZA_LPN_W-1:0] cs_jw_aux;
   wire [BZA_COUNT_W-1:0] cs_jw_count;
   wire [1:0] cs_jw_flags;
+  wire [BZA_ROW_BITS-1:0] cs_jw_gc_drop;
+  wire [BZA_PPA_W-1:0] cs_jw_gc_dst;
+  wire [BZA_PPA_W-1:0] cs_jw_gc_src;
+  wire [BZA_GC_TAG_W-1:0] cs_jw_gc_tag;
+  wire [BZA_CHUNK_MUS-1:0] cs_jw_info_mask;
   wire [BZA_REC_LEN_W-1:0] cs_jw_len;
   wire [BZA_CHUNK_MUS-1:0] cs_jw_mask;
   wire [BZA_RING_OFF_W-1:0] cs_jw_off;
+  wire [3:0] cs_jw_retire_cnt;
   wire [BZA_SEQ_W-1:0] cs_jw_seq;
   wire [BZA_SLOT_W-1:0] cs_jw_slot;
+  wire [BZA_SLOTS-1:0] cs_jw_sum_slots;
   wire [BZA_HTAG_W-1:0] cs_jw_tag;
   wire [1:0] cs_jw_type;
   wire cs_jw_valid;
@@ -330,6 +351,7 @@ module bza_awc_top (
   wire cs_pt_retire_take_valid;
   wire [BZA_SLOT_W-1:0] cs_pt_rollback_take_slot;
   wire cs_pt_rollback_take_valid;
+  wire cs_reserve_ok;
   wire [BZA_SLOT_W-1:0] cs_rl_seq_slot;
   wire cs_rl_seq_valid;
   wire [BZA_RING_OFF_W-1:0] cs_tail;
@@ -373,13 +395,18 @@ module bza_awc_top (
   wire [BZA_AXI_LEN_W-1:0] jw_aw_len;
   wire jw_aw_valid;
   wire jw_cnt_commit;
+  wire jw_cnt_rolled_back;
+  wire [6:0] jw_cpl_pending;
   wire [2:0] jw_cpl_status;
   wire [BZA_HTAG_W-1:0] jw_cpl_tag;
   wire jw_cpl_valid;
+  wire [BZA_SLOT_W-1:0] jw_cs_info_rd_slot;
+  wire jw_cs_info_rd_valid;
   wire jw_cs_ready;
   wire [BZA_RING_OFF_W-1:0] jw_durable_off;
   wire [BZA_SEQ_W-1:0] jw_durable_seq;
   wire jw_fatal;
+  wire jw_idle;
   wire [3:0] jw_pt_retire_pop_cnt;
   wire jw_pt_retire_pop_valid;
   wire [BZA_PPA_W-1:0] jw_rel_ppa;
@@ -396,6 +423,7 @@ module bza_awc_top (
   wire jw_sm_new_rd_valid;
   wire [BZA_SLOT_W-1:0] jw_sm_rows_rd_slot;
   wire jw_sm_rows_rd_valid;
+  wire jw_summary_done;
   wire [BZA_AXI_DATA_W-1:0] jw_w_data;
   wire jw_w_last;
   wire jw_w_valid;
@@ -426,6 +454,7 @@ module bza_awc_top (
   wire pw_taken;
   wire ra_ap_rel_ready;
   wire ra_jw_rel_ready;
+  wire ra_rp_rel_ready;
   wire [BZA_AXI_ADDR_W-1:0] rd_ar_addr;
   wire [BZA_AXI_LEN_W-1:0] rd_ar_len;
   wire [BZA_RTAG_W-1:0] rd_ar_rtag;
@@ -438,6 +467,7 @@ module bza_awc_top (
   wire rd_cpl_valid;
   wire rd_err_axi;
   wire [BZA_HTAG_W-1:0] rd_err_tag;
+  wire rd_fatal;
   wire rd_in_ready;
   wire rd_pf_ready;
   wire [BZA_CHUNK_W-1:0] rd_rl_chunk;
@@ -456,6 +486,7 @@ module bza_awc_top (
   wire rl_ap_rsp_valid;
   wire [BZA_WIN_W-1:0] rl_ap_rsp_win;
   wire rl_in_ready;
+  wire [BZA_SLOTS-1:0] rl_pf_vec;
   wire rl_rd_ready;
   wire rl_rd_rsp_grant;
   wire [BZA_RLOCK_W-1:0] rl_rd_rsp_lock;
@@ -465,6 +496,27 @@ module bza_awc_top (
   wire [BZA_AXI_LEN_W-1:0] rp_ar_len;
   wire [BZA_RTAG_W-1:0] rp_ar_rtag;
   wire rp_ar_valid;
+  wire [BZA_AXI_ADDR_W-1:0] rp_aw_addr;
+  wire [BZA_AXI_LEN_W-1:0] rp_aw_len;
+  wire rp_aw_valid;
+  wire rp_busy;
+  wire rp_cnt_replayed;
+  wire rp_done;
+  wire rp_fatal;
+  wire rp_init_valid;
+  wire rp_quiesced;
+  wire [BZA_PPA_W-1:0] rp_rel_ppa;
+  wire [2:0] rp_rel_reason;
+  wire [BZA_SEQ_W-1:0] rp_rel_seq;
+  wire rp_rel_valid;
+  wire [BZA_RING_OFF_W-1:0] rp_stop_off;
+  wire [3:0] rp_stop_reason;
+  wire [BZA_SEQ_W-1:0] rp_stop_seq;
+  wire rp_stop_valid;
+  wire [BZA_AXI_DATA_W-1:0] rp_w_data;
+  wire rp_w_last;
+  wire [BZA_AXI_STRB_W-1:0] rp_w_strb;
+  wire rp_w_valid;
   wire [BZA_ROW_BITS-1:0] sm_ap_new_rd_data;
   wire sm_ap_new_rd_data_valid;
   wire sm_ap_new_rd_ready;
@@ -476,24 +528,19 @@ module bza_awc_top (
   wire [BZA_ROW_BITS-1:0] sm_jw_new_rd_data;
   wire sm_jw_new_rd_data_valid;
   wire sm_jw_new_rd_ready;
+  wire [2*BZA_LANES-1:0] sm_jw_new_rd_state;
   wire [BZA_ROWLIST_W-1:0] sm_jw_rows;
   wire [1:0] sm_pt_lookup_state;
   wire sm_row_avail;
   wire [BZA_ROW_W-1:0] sm_row_head;
   wire [BZA_ROWCNT_W-1:0] sm_rows_free;
 
-  // Replay engine read port, unused until the replay engine is instantiated
-  assign rp_ar_valid = 1'b0;
-  assign rp_ar_addr = {BZA_AXI_ADDR_W{1'b0}};
-  assign rp_ar_len = {BZA_AXI_LEN_W{1'b0}};
-  assign rp_ar_rtag = {BZA_RTAG_W{1'b0}};
-
   // GC response
   assign gc_rsp_valid = ap_gc_rsp_valid;
   assign gc_rsp_tag = ap_gc_rsp_tag;
   assign gc_rsp_result = ap_gc_rsp_result;
 
-  // bza_intake
+  // Intake
   bza_intake u_intake (
       .clk(clk),
       .rst_n(rst_n),
@@ -506,6 +553,8 @@ module bza_awc_top (
       .cr_intake_en(cr_intake_en),
       .cr_fatal(cr_fatal),
       .pw_freeze(pw_freeze),
+      .cs_reserve_ok(cs_reserve_ok),
+      .jw_cpl_pending(jw_cpl_pending),
       .in_cpl_valid(in_cpl_valid),
       .ca_in_cpl_ready(ca_in_cpl_ready),
       .in_cpl_tag(in_cpl_tag),
@@ -544,7 +593,7 @@ module bza_awc_top (
       .in_err_tag(in_err_tag)
   );
 
-  // bza_range_lock
+  // Range lock
   bza_range_lock u_range_lock (
       .clk(clk),
       .rst_n(rst_n),
@@ -588,10 +637,11 @@ module bza_awc_top (
       .ap_slot_free_slot(ap_slot_free_slot),
       .jw_slot_free_valid(jw_slot_free_valid),
       .jw_slot_free_slot(jw_slot_free_slot),
-      .rl_ready_vec(rl_ready_vec)
+      .rl_ready_vec(rl_ready_vec),
+      .rl_pf_vec(rl_pf_vec)
   );
 
-  // bza_shadow_map
+  // Shadow map
   bza_shadow_map u_shadow_map (
       .clk(clk),
       .rst_n(rst_n),
@@ -623,6 +673,7 @@ module bza_awc_top (
       .jw_sm_new_rd_row(jw_sm_new_rd_row),
       .sm_jw_new_rd_data_valid(sm_jw_new_rd_data_valid),
       .sm_jw_new_rd_data(sm_jw_new_rd_data),
+      .sm_jw_new_rd_state(sm_jw_new_rd_state),
       .ap_sm_new_rd_valid(ap_sm_new_rd_valid),
       .sm_ap_new_rd_ready(sm_ap_new_rd_ready),
       .ap_sm_new_rd_row(ap_sm_new_rd_row),
@@ -643,7 +694,7 @@ module bza_awc_top (
       .pt_sm_cpl_pass(pt_sm_cpl_pass)
   );
 
-  // bza_prog_tracker
+  // Prog tracker
   bza_prog_tracker u_prog_tracker (
       .clk(clk),
       .rst_n(rst_n),
@@ -701,7 +752,7 @@ module bza_awc_top (
       .pt_cnt_abort(pt_cnt_abort)
   );
 
-  // bza_commit_seq
+  // Commit seq
   bza_commit_seq u_commit_seq (
       .clk(clk),
       .rst_n(rst_n),
@@ -716,6 +767,7 @@ module bza_awc_top (
       .cs_rl_seq_slot(cs_rl_seq_slot),
       .pt_retire_cnt(pt_retire_cnt),
       .pt_rollback_vec(pt_rollback_vec),
+      .rl_pf_vec(rl_pf_vec),
       .cs_pt_retire_take_valid(cs_pt_retire_take_valid),
       .cs_pt_retire_take_cnt(cs_pt_retire_take_cnt),
       .cs_pt_rollback_take_valid(cs_pt_rollback_take_valid),
@@ -732,24 +784,42 @@ module bza_awc_top (
       .cs_jw_count(cs_jw_count),
       .cs_jw_mask(cs_jw_mask),
       .cs_jw_tag(cs_jw_tag),
+      .cs_jw_retire_cnt(cs_jw_retire_cnt),
+      .cs_jw_gc_src(cs_jw_gc_src),
+      .cs_jw_gc_dst(cs_jw_gc_dst),
+      .cs_jw_gc_tag(cs_jw_gc_tag),
+      .cs_jw_sum_slots(cs_jw_sum_slots),
+      .cs_jw_gc_drop(cs_jw_gc_drop),
+      .jw_cs_info_rd_valid(jw_cs_info_rd_valid),
+      .jw_cs_info_rd_slot(jw_cs_info_rd_slot),
+      .cs_jw_info_mask(cs_jw_info_mask),
       .cr_head_off(cr_head_off),
       .cr_head_seq(cr_head_seq),
       .cr_init(cr_init),
+      .rp_init_valid(rp_init_valid),
+      .rp_stop_off(rp_stop_off),
+      .rp_stop_seq(rp_stop_seq),
       .ap_applied_valid(ap_applied_valid),
       .pw_freeze(pw_freeze),
+      .jw_idle(jw_idle),
+      .jw_fatal(jw_fatal),
       .cs_tail(cs_tail),
       .cs_next_seq(cs_next_seq),
       .cs_backlog(cs_backlog),
       .cs_cnt_ring_stall(cs_cnt_ring_stall),
+      .cs_reserve_ok(cs_reserve_ok),
       .gc_req_valid(gc_req_valid),
       .gc_req_ready(gc_req_ready),
       .gc_req_tag(gc_req_tag),
       .gc_req_lpn(gc_req_lpn),
       .gc_req_src_ppa(gc_req_src_ppa),
-      .gc_req_dst_ppa(gc_req_dst_ppa)
+      .gc_req_dst_ppa(gc_req_dst_ppa),
+      .cs_gc_err_valid(cs_gc_err_valid),
+      .ap_cs_gc_err_ready(ap_cs_gc_err_ready),
+      .cs_gc_err_tag(cs_gc_err_tag)
   );
 
-  // bza_journal_wr
+  // Journal wr
   bza_journal_wr u_journal_wr (
       .clk(clk),
       .rst_n(rst_n),
@@ -765,6 +835,15 @@ module bza_awc_top (
       .cs_jw_count(cs_jw_count),
       .cs_jw_mask(cs_jw_mask),
       .cs_jw_tag(cs_jw_tag),
+      .cs_jw_retire_cnt(cs_jw_retire_cnt),
+      .cs_jw_gc_src(cs_jw_gc_src),
+      .cs_jw_gc_dst(cs_jw_gc_dst),
+      .cs_jw_gc_tag(cs_jw_gc_tag),
+      .cs_jw_sum_slots(cs_jw_sum_slots),
+      .cs_jw_gc_drop(cs_jw_gc_drop),
+      .jw_cs_info_rd_valid(jw_cs_info_rd_valid),
+      .jw_cs_info_rd_slot(jw_cs_info_rd_slot),
+      .cs_jw_info_mask(cs_jw_info_mask),
       .jw_sm_rows_rd_valid(jw_sm_rows_rd_valid),
       .jw_sm_rows_rd_slot(jw_sm_rows_rd_slot),
       .sm_jw_rows(sm_jw_rows),
@@ -773,6 +852,7 @@ module bza_awc_top (
       .jw_sm_new_rd_row(jw_sm_new_rd_row),
       .sm_jw_new_rd_data_valid(sm_jw_new_rd_data_valid),
       .sm_jw_new_rd_data(sm_jw_new_rd_data),
+      .sm_jw_new_rd_state(sm_jw_new_rd_state),
       .pt_retire_cnt(pt_retire_cnt),
       .pt_retire_ppas(pt_retire_ppas),
       .jw_pt_retire_pop_valid(jw_pt_retire_pop_valid),
@@ -817,13 +897,21 @@ module bza_awc_top (
       .cr_head_off(cr_head_off),
       .cr_head_seq(cr_head_seq),
       .cr_init(cr_init),
+      .rp_init_valid(rp_init_valid),
+      .rp_stop_off(rp_stop_off),
+      .rp_stop_seq(rp_stop_seq),
+      .pw_freeze(pw_freeze),
       .jw_durable_seq(jw_durable_seq),
       .jw_durable_off(jw_durable_off),
       .jw_fatal(jw_fatal),
-      .jw_cnt_commit(jw_cnt_commit)
+      .jw_idle(jw_idle),
+      .jw_summary_done(jw_summary_done),
+      .jw_cnt_commit(jw_cnt_commit),
+      .jw_cnt_rolled_back(jw_cnt_rolled_back),
+      .jw_cpl_pending(jw_cpl_pending)
   );
 
-  // bza_apply
+  // Apply
   bza_apply u_apply (
       .clk(clk),
       .rst_n(rst_n),
@@ -856,11 +944,9 @@ module bza_awc_top (
       .ap_sm_new_rd_valid(ap_sm_new_rd_valid),
       .sm_ap_new_rd_ready(sm_ap_new_rd_ready),
       .ap_sm_new_rd_row(ap_sm_new_rd_row),
-      .sm_ap_new_rd_data_valid(sm_ap_new_rd_data_valid),
       .sm_ap_new_rd_data(sm_ap_new_rd_data),
       .ap_sm_old_rd_valid(ap_sm_old_rd_valid),
       .ap_sm_old_rd_row(ap_sm_old_rd_row),
-      .sm_ap_old_rd_data_valid(sm_ap_old_rd_data_valid),
       .sm_ap_old_rd_data(sm_ap_old_rd_data),
       .ap_row_free_valid(ap_row_free_valid),
       .ap_row_free_row(ap_row_free_row),
@@ -884,7 +970,6 @@ module bza_awc_top (
       .ax_ap_r_data(ax_ap_r_data),
       .ax_ap_r_resp(ax_ap_r_resp),
       .ax_ap_r_last(ax_ap_r_last),
-      .ax_ap_r_rtag(ax_ap_r_rtag),
       .ap_rel_valid(ap_rel_valid),
       .ra_ap_rel_ready(ra_ap_rel_ready),
       .ap_rel_ppa(ap_rel_ppa),
@@ -894,6 +979,11 @@ module bza_awc_top (
       .gc_rsp_ready(gc_rsp_ready),
       .ap_gc_rsp_tag(ap_gc_rsp_tag),
       .ap_gc_rsp_result(ap_gc_rsp_result),
+      .cs_gc_err_valid(cs_gc_err_valid),
+      .ap_cs_gc_err_ready(ap_cs_gc_err_ready),
+      .cs_gc_err_tag(cs_gc_err_tag),
+      .ap_err_gc(ap_err_gc),
+      .ap_err_gc_tag(ap_err_gc_tag),
       .ap_slot_free_valid(ap_slot_free_valid),
       .ap_slot_free_slot(ap_slot_free_slot),
       .ap_applied_valid(ap_applied_valid),
@@ -903,11 +993,19 @@ module bza_awc_top (
       .cr_apply_pause(cr_apply_pause),
       .pw_freeze(pw_freeze),
       .ap_paused(ap_paused),
+      .ap_idle(ap_idle),
+      .ap_fatal(ap_fatal),
+      .ap_err_axi(ap_err_axi),
       .ap_cnt_fwd(ap_cnt_fwd),
-      .ap_cnt_reread(ap_cnt_reread)
+      .ap_cnt_reread(ap_cnt_reread),
+      .ap_cnt_gc_landed(ap_cnt_gc_landed),
+      .ap_cnt_gc_dropped(ap_cnt_gc_dropped),
+      .sm_ap_new_rd_data_valid(sm_ap_new_rd_data_valid),
+      .sm_ap_old_rd_data_valid(sm_ap_old_rd_data_valid),
+      .ax_ap_r_rtag(ax_ap_r_rtag)
   );
 
-  // bza_l2p_read
+  // L2p read
   bza_l2p_read u_l2p_read (
       .clk(clk),
       .rst_n(rst_n),
@@ -956,10 +1054,11 @@ module bza_awc_top (
       .cr_l2p_base(cr_l2p_base),
       .pw_freeze(pw_freeze),
       .rd_err_axi(rd_err_axi),
+      .rd_fatal(rd_fatal),
       .rd_err_tag(rd_err_tag)
   );
 
-  // bza_axi_port
+  // Axi port
   bza_axi_port u_axi_port (
       .clk(clk),
       .rst_n(rst_n),
@@ -1014,6 +1113,17 @@ module bza_awc_top (
       .ap_w_last(ap_w_last),
       .ax_ap_b_valid(ax_ap_b_valid),
       .ax_ap_b_resp(ax_ap_b_resp),
+      .rp_aw_valid(rp_aw_valid),
+      .ax_rp_aw_ready(ax_rp_aw_ready),
+      .rp_aw_addr(rp_aw_addr),
+      .rp_aw_len(rp_aw_len),
+      .rp_w_valid(rp_w_valid),
+      .ax_rp_w_ready(ax_rp_w_ready),
+      .rp_w_data(rp_w_data),
+      .rp_w_strb(rp_w_strb),
+      .rp_w_last(rp_w_last),
+      .ax_rp_b_valid(ax_rp_b_valid),
+      .ax_rp_b_resp(ax_rp_b_resp),
       .axi_awvalid(axi_awvalid),
       .axi_awready(axi_awready),
       .axi_awid(axi_awid),
@@ -1055,7 +1165,7 @@ module bza_awc_top (
       .ax_wr_outstanding(ax_wr_outstanding)
   );
 
-  // bza_cpl_arb
+  // Cpl arb
   bza_cpl_arb u_cpl_arb (
       .clk(clk),
       .rst_n(rst_n),
@@ -1085,7 +1195,7 @@ module bza_awc_top (
       .cpl_last(cpl_last)
   );
 
-  // bza_rel_arb
+  // Rel arb
   bza_rel_arb u_rel_arb (
       .clk(clk),
       .rst_n(rst_n),
@@ -1099,6 +1209,11 @@ module bza_awc_top (
       .jw_rel_ppa(jw_rel_ppa),
       .jw_rel_reason(jw_rel_reason),
       .jw_rel_seq(jw_rel_seq),
+      .rp_rel_valid(rp_rel_valid),
+      .ra_rp_rel_ready(ra_rp_rel_ready),
+      .rp_rel_ppa(rp_rel_ppa),
+      .rp_rel_reason(rp_rel_reason),
+      .rp_rel_seq(rp_rel_seq),
       .rel_valid(rel_valid),
       .rel_ready(rel_ready),
       .rel_ppa(rel_ppa),
@@ -1106,19 +1221,28 @@ module bza_awc_top (
       .rel_seq(rel_seq)
   );
 
-  // bza_pwr_ctl
+  // Pwr ctl
   bza_pwr_ctl u_pwr_ctl (
       .clk(clk),
       .rst_n(rst_n),
       .power_fail_n(power_fail_n),
       .cr_debounce(cr_debounce),
+      .jw_summary_done(jw_summary_done),
+      .jw_idle(jw_idle),
+      .jw_fatal(jw_fatal),
+      .ap_idle(ap_idle),
+      .ap_fatal(ap_fatal),
+      .rp_busy(rp_busy),
+      .rp_quiesced(rp_quiesced),
+      .ax_rd_outstanding(ax_rd_outstanding),
+      .ax_wr_outstanding(ax_wr_outstanding),
       .pw_taken(pw_taken),
       .pw_freeze(pw_freeze),
       .pw_cnt_glitch(pw_cnt_glitch),
       .quiesce_done(quiesce_done)
   );
 
-  // bza_csr
+  // Csr
   bza_csr u_csr (
       .clk(clk),
       .rst_n(rst_n),
@@ -1179,7 +1303,72 @@ module bza_awc_top (
       .ap_cnt_fwd(ap_cnt_fwd),
       .ap_cnt_reread(ap_cnt_reread),
       .cs_cnt_ring_stall(cs_cnt_ring_stall),
-      .pw_cnt_glitch(pw_cnt_glitch)
+      .pw_cnt_glitch(pw_cnt_glitch),
+      .ap_cnt_gc_landed(ap_cnt_gc_landed),
+      .ap_cnt_gc_dropped(ap_cnt_gc_dropped),
+      .jw_cnt_rolled_back(jw_cnt_rolled_back),
+      .ap_err_gc(ap_err_gc),
+      .ap_err_gc_tag(ap_err_gc_tag),
+      .ap_fatal(ap_fatal),
+      .ap_err_axi(ap_err_axi),
+      .rd_fatal(rd_fatal),
+      .rp_busy(rp_busy),
+      .rp_done(rp_done),
+      .rp_fatal(rp_fatal),
+      .rp_stop_valid(rp_stop_valid),
+      .rp_stop_reason(rp_stop_reason),
+      .rp_stop_off(rp_stop_off),
+      .rp_stop_seq(rp_stop_seq),
+      .rp_init_valid(rp_init_valid),
+      .rp_cnt_replayed(rp_cnt_replayed)
+  );
+
+  // Replay
+  bza_replay u_replay (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cr_replay_start(cr_replay_start),
+      .cr_jnl_base(cr_jnl_base),
+      .cr_l2p_base(cr_l2p_base),
+      .cr_head_off(cr_head_off),
+      .cr_head_seq(cr_head_seq),
+      .pw_taken(pw_taken),
+      .rp_ar_valid(rp_ar_valid),
+      .ax_rp_ar_ready(ax_rp_ar_ready),
+      .rp_ar_addr(rp_ar_addr),
+      .rp_ar_len(rp_ar_len),
+      .rp_ar_rtag(rp_ar_rtag),
+      .ax_rp_r_valid(ax_rp_r_valid),
+      .ax_rp_r_data(ax_rp_r_data),
+      .ax_rp_r_resp(ax_rp_r_resp),
+      .ax_rp_r_last(ax_rp_r_last),
+      .ax_rp_r_rtag(ax_rp_r_rtag),
+      .rp_aw_valid(rp_aw_valid),
+      .ax_rp_aw_ready(ax_rp_aw_ready),
+      .rp_aw_addr(rp_aw_addr),
+      .rp_aw_len(rp_aw_len),
+      .rp_w_valid(rp_w_valid),
+      .ax_rp_w_ready(ax_rp_w_ready),
+      .rp_w_data(rp_w_data),
+      .rp_w_strb(rp_w_strb),
+      .rp_w_last(rp_w_last),
+      .ax_rp_b_valid(ax_rp_b_valid),
+      .ax_rp_b_resp(ax_rp_b_resp),
+      .rp_rel_valid(rp_rel_valid),
+      .ra_rp_rel_ready(ra_rp_rel_ready),
+      .rp_rel_ppa(rp_rel_ppa),
+      .rp_rel_reason(rp_rel_reason),
+      .rp_rel_seq(rp_rel_seq),
+      .rp_busy(rp_busy),
+      .rp_done(rp_done),
+      .rp_quiesced(rp_quiesced),
+      .rp_stop_reason(rp_stop_reason),
+      .rp_stop_off(rp_stop_off),
+      .rp_stop_seq(rp_stop_seq),
+      .rp_init_valid(rp_init_valid),
+      .rp_cnt_replayed(rp_cnt_replayed),
+      .rp_stop_valid(rp_stop_valid),
+      .rp_fatal(rp_fatal)
   );
 
 endmodule
