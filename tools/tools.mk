@@ -1,0 +1,46 @@
+# Team tool commands
+
+# Check the elaboration
+# The chip rules refuse undriven and multiply driven nets and logic loops, and
+# --no-latches refuses every latch. The run record makes a run that could not
+# decide exit non-zero rather than pass.
+ELAB_CHECK = gatesyn --run-record $(ELAB_DIR)/$(1).run.json lint --top $(TOP) \
+	--rules chip --no-latches --lists $(ELAB_DIR)/$(1)_
+ELAB_TRUSTED = --ours
+
+# Synthesize
+SYNTHESIZE = gatesyn --run-record $(SYNTH_DIR)/run.json tools/synth.tcl
+
+# Summarize a synthesis run
+# The report slack takes ideal clocks and fan-out wires before repair. The
+# layout estimate (FLOW-040) adds wires, the clock tree and port buffers.
+SYNTH_SUMMARY = \
+	sed -n -e 's/^cells /synth: cells /p' -e 's/^registers /synth: registers /p' \
+	  -e 's/^area /synth: area (um2) /p' \
+	  -e 's/^worst slack /synth: worst setup slack, ideal clock (ps) /p' \
+	  -e 's/^total negative slack /synth: total negative slack, ideal clock (ps) /p' \
+	  $(SYNTH_DIR)/results.txt; \
+	sed -n -e 's/.*\[FLOW-040\] /synth: layout estimate: /p' \
+	  -e 's/.*\[FLOW-046\] the latest path runs /synth: latest estimated path runs /p' \
+	  $(SYNTH_DIR)/synth.log; \
+	awk '$$1 ~ /^fake/ { print "synth: macros " $$2 " x" $$1 }' $(SYNTH_DIR)/cells.txt; \
+	awk '/slack -/ && shown < 10 { sub(/^Endpoint /, ""); print "synth: failing " $$0; shown++ }' \
+	  $(SYNTH_DIR)/endpoints.txt
+
+# Choose the testbench simulator
+# The team simulator takes Verilator's options and C++ harnesses. Give
+# TEST_SIMULATOR=verilator to build the tests with Verilator instead, which
+# coverage needs.
+TEST_SIMULATOR ?= team
+ifeq ($(TEST_SIMULATOR),team)
+VERILATE_COMMAND = poppy verilate
+else
+VERILATE_COMMAND = verilator
+endif
+
+# List the commands CI needs
+CI_TOOL_COMMANDS = gatesyn poppy
+
+# Print the versions
+TOOL_VERSIONS = for tool in gatesyn laypnr poppy eqcheck; do \
+	printf '%-8s ' $$tool; $$tool --version 2>&1 | head -n 1; done
