@@ -1,0 +1,198 @@
+# Bzura-AWC build and checks
+
+TOP := bza_awc_top
+RTL_LIST := rtl/bza_awc.f
+SYN_LIST := rtl/bza_awc_syn.f
+SDC := syn/bza_awc.sdc
+LINT_WAIVERS := rtl/lint/bza_awc.vlt
+MACRO_MODELS := rtl/syn/fakeregfile_128x64.v rtl/syn/fakeregfile_64x64.v
+
+BUILD := build
+LINT_DIR := $(BUILD)/lint
+ELAB_DIR := $(BUILD)/elab
+SYNTH_DIR := $(BUILD)/synth
+
+# List the sources of each build
+list_sources = $(shell sed -e 's/\#.*//' -e '/^[[:space:]]*+/d' -e '/^[[:space:]]*$$/d' $(1))
+RTL_SOURCES = $(call list_sources,$(RTL_LIST))
+SYN_SOURCES = $(call list_sources,$(SYN_LIST))
+CHECKERS = $(wildcard rtl/checkers/*.sv)
+FORMAT_SOURCES = $(wildcard rtl/*.v rtl/syn/*.v) $(CHECKERS)
+
+# Point at the ASAP7 slow corner
+PLATFORM_DIR := $(FLOW_HOME)/platforms/asap7
+LIB_DIR := $(PLATFORM_DIR)/lib/NLDM
+CELL_LIBS := $(addprefix $(LIB_DIR)/asap7sc7p5t_, \
+	AO_RVT_SS_nldm_211120.lib.gz \
+	INVBUF_RVT_SS_nldm_220122.lib.gz \
+	OA_RVT_SS_nldm_211120.lib.gz \
+	SEQ_RVT_SS_nldm_220123.lib \
+	SIMPLE_RVT_SS_nldm_211120.lib.gz)
+MACROS := fakeregfile_128x64 fakeregfile_64x64
+MACRO_LIBS := $(addprefix $(LIB_DIR)/,$(addsuffix .lib,$(MACROS)))
+MACRO_LEFS := $(addprefix $(PLATFORM_DIR)/lef/,$(addsuffix .lef,$(MACROS)))
+TECH_LEF := $(PLATFORM_DIR)/lef/asap7_tech_1x_201209.lef
+CELL_LEF := $(PLATFORM_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef
+DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH_EFFORT ?= 2
+NUM_CORES ?= $(shell nproc)
+
+include tools/tools.mk
+
+.PHONY: ci tools-check tool-versions syn-list lint lint-lists lint-format lint-sim lint-syn test elab synth \
+	model formal clean
+
+# Run the per-landing checks
+# Every step runs even after a failure, so one report shows them all.
+ci:
+	@status=0; \
+	for target in lint test elab; do \
+	  echo "==== make $$target"; \
+	  if $(MAKE) --no-print-directory $$target; then \
+	    echo "==== $$target passed"; \
+	  else \
+	    echo "==== $$target FAILED"; status=1; \
+	  fi; \
+	done; \
+	if [ $$status -eq 0 ]; then echo "ci: passed"; else echo "ci: FAILED"; fi; \
+	exit $$status
+
+# Check that every tool CI needs is installed
+tools-check:
+	@status=0; \
+	for tool in verilator slang verible-verilog-format $(CI_TOOL_COMMANDS); do \
+	  if command -v $$tool >/dev/null 2>&1; then \
+	    echo "tools: found $$tool"; \
+	  else \
+	    echo "tools: $$tool is required but not installed"; status=1; \
+	  fi; \
+	done; \
+	exit $$status
+
+# Print the tool versions
+tool-versions:
+	@verilator --version
+	@slang --version
+	@echo "verible-verilog-format $$(verible-verilog-format --version | tr "\t\n" "  ")"
+	@$(TOOL_VERSIONS)
+
+# Lint both shipped builds
+lint:
+	@status=0; \
+	for check in lint-lists lint-format lint-sim lint-syn; do \
+	  $(MAKE) --no-print-directory $$check || status=1; \
+	done; \
+	if [ $$status -eq 0 ]; then echo "lint: passed"; else echo "lint: FAILED"; fi; \
+	exit $$status
+
+# Check that the two file lists differ only in the RAM wrapper
+lint-lists:
+	@echo "lint: comparing $(RTL_LIST) and $(SYN_LIST)"
+	@sed 's|^rtl/syn/bza_ram_1r1w.v$$|rtl/bza_ram_1r1w.v|' $(SYN_LIST) | diff -u $(RTL_LIST) - \
+	  || { echo "lint: $(SYN_LIST) is out of date, run make syn-list"; exit 1; }
+	@for file in $(RTL_SOURCES) $(SYN_SOURCES); do \
+	  test -f $$file || { echo "lint: listed file $$file is missing"; exit 1; }; \
+	done
+
+# Write the synthesis list from the simulation list
+syn-list:
+	sed 's|^rtl/bza_ram_1r1w.v$$|rtl/syn/bza_ram_1r1w.v|' $(RTL_LIST) > $(SYN_LIST)
+
+# Check the formatting
+lint-format:
+	@echo "lint: checking the format of $(words $(FORMAT_SOURCES)) files"
+	@failed=0; \
+	for file in $(FORMAT_SOURCES); do \
+	  verible-verilog-format --verify $$file >/dev/null 2>&1 \
+	    || { echo "lint: $$file is not formatted"; failed=1; }; \
+	done; \
+	exit $$failed
+
+# Lint the simulation build with its checkers
+lint-sim:
+	@mkdir -p $(LINT_DIR)
+	@echo "lint: Verilator on the simulation build with its checkers"
+	verilator --lint-only -Wall --assert --Mdir $(LINT_DIR)/verilator_sim $(LINT_WAIVERS) \
+	  -f $(RTL_LIST) $(CHECKERS) --top-module $(TOP)
+	@echo "lint: slang on the simulation build with its checkers"
+	slang -Wextra -Werror -Irtl/include $(RTL_SOURCES) $(CHECKERS) --top $(TOP)
+
+# Lint the synthesis build with the macro models
+lint-syn:
+	@mkdir -p $(LINT_DIR)
+	@echo "lint: Verilator on the synthesis build"
+	verilator --lint-only -Wall --Mdir $(LINT_DIR)/verilator_syn $(LINT_WAIVERS) \
+	  -f $(SYN_LIST) $(MACRO_MODELS) --top-module $(TOP)
+	@echo "lint: slang on the synthesis build"
+	slang -Wextra -Werror -Irtl/include $(SYN_SOURCES) $(MACRO_MODELS) --top $(TOP)
+
+# Run the top-level testbench and the unit tests
+# A missing script is a failure, because a check that cannot run has not passed.
+test:
+	@status=0; \
+	if [ -x dv/tb/run_tests.sh ]; then \
+	  echo "test: dv/tb/run_tests.sh"; \
+	  VERILATE="$(VERILATE_COMMAND)" dv/tb/run_tests.sh $(BUILD)/tb || status=1; \
+	else \
+	  echo "test: dv/tb/run_tests.sh is missing or not executable"; status=1; \
+	fi; \
+	units=$$(ls -d dv/unit/*/ 2>/dev/null); \
+	if [ -z "$$units" ]; then \
+	  echo "test: no unit test folders under dv/unit"; status=1; \
+	fi; \
+	failed_units=""; \
+	for folder in $$units; do \
+	  unit=$$(basename $$folder); \
+	  script=dv/unit/$$unit/run.sh; \
+	  echo "test: unit $$unit"; \
+	  if [ ! -x $$script ]; then \
+	    echo "test: $$script is missing or not executable"; failed_units="$$failed_units $$unit"; \
+	  elif ! $$script $(BUILD)/unit/$$unit; then \
+	    echo "test: unit $$unit FAILED"; failed_units="$$failed_units $$unit"; \
+	  fi; \
+	done; \
+	if [ -n "$$failed_units" ]; then echo "test: failed units:$$failed_units"; status=1; fi; \
+	exit $$status
+
+# Check the elaborated design for latches, loops and bad drivers
+elab:
+	@mkdir -p $(ELAB_DIR)
+	@status=0; \
+	echo "elab: simulation build"; \
+	$(call ELAB_CHECK,sim) -f $(RTL_LIST) || status=1; \
+	echo "elab: synthesis build, macros from their models"; \
+	$(call ELAB_CHECK,syn) $(addprefix $(ELAB_TRUSTED) ,$(MACRO_MODELS)) -f $(SYN_LIST) \
+	  || status=1; \
+	if [ $$status -eq 0 ]; then echo "elab: passed"; else echo "elab: FAILED"; fi; \
+	exit $$status
+
+# Synthesize the full design at 425 MHz, slow corner
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "synth: set FLOW_HOME to the flow folder of OpenROAD-flow-scripts"; exit 1; }
+	@rm -rf $(SYNTH_DIR) && mkdir -p $(SYNTH_DIR)
+	SYN_TOP=$(TOP) SYN_RESET=rst_n SYN_INCLUDE=rtl/include SYN_FILES="$(SYN_SOURCES)" \
+	SYN_SDC=$(SDC) SYN_OUT=$(SYNTH_DIR) \
+	SYN_LIBS="$(CELL_LIBS) $(MACRO_LIBS)" SYN_DONT_USE="$(DONT_USE)" \
+	SYN_TECH_LEF=$(TECH_LEF) SYN_LEFS="$(CELL_LEF) $(MACRO_LEFS)" \
+	SYN_WIRE_RC=$(PLATFORM_DIR)/setRC.tcl \
+	SYN_TIE_HIGH="TIEHIx1_ASAP7_75t_R H" SYN_TIE_LOW="TIELOx1_ASAP7_75t_R L" \
+	SYN_PORT_BUFFER=BUFx2_ASAP7_75t_R \
+	SYN_EFFORT=$(SYNTH_EFFORT) SYN_THREADS=$(NUM_CORES) \
+	$(SYNTHESIZE) > $(SYNTH_DIR)/synth.log 2>&1 \
+	  || { tail -n 40 $(SYNTH_DIR)/synth.log; echo "synth: FAILED, see $(SYNTH_DIR)/synth.log"; exit 1; }
+	@cp $(SDC) $(SYNTH_DIR)/$(TOP).sdc
+	@$(SYNTH_SUMMARY)
+
+# Run the protocol models, outside CI
+model:
+	@test -x dv/protocol/run.sh || { echo "model: dv/protocol/run.sh is missing"; exit 1; }
+	dv/protocol/run.sh $(BUILD)/model
+
+# Run the formal proofs, outside CI
+formal:
+	@test -x dv/formal/run.sh || { echo "formal: dv/formal/run.sh is missing"; exit 1; }
+	dv/formal/run.sh $(BUILD)/formal
+
+# Remove the build products
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,47 @@
+// Behavioral model of the 64x64 register-file macro
+
+module fakeregfile_64x64 (
+    rclk,
+    ren_in,
+    raddr_in,
+    rdata_out,
+    wclk,
+    wen_in,
+    waddr_in,
+    wdata_in,
+    wmask_in
+);
+
+  localparam integer WORDS = 64;
+  localparam integer ADDR_W = 6;
+  localparam integer BITS = 64;
+
+  input wire rclk;
+  input wire ren_in;
+  input wire [ADDR_W-1:0] raddr_in;
+  output reg [BITS-1:0] rdata_out;
+  input wire wclk;
+  input wire wen_in;
+  input wire [ADDR_W-1:0] waddr_in;
+  input wire [BITS-1:0] wdata_in;
+  input wire [BITS-1:0] wmask_in;
+
+  // Hold the words
+  reg [BITS-1:0] mem[0:WORDS-1];
+
+  // Write masked bits
+  always @(posedge wclk) begin
+    if (wen_in) begin
+      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    end
+  end
+
+  // Read before write
+  // The output holds its value between reads, which the wrapper relies on.
+  always @(posedge rclk) begin
+    if (ren_in) begin
+      rdata_out <= mem[raddr_in];
+    end
+  end
+
+endmodule
