@@ -177,8 +177,12 @@ Release output
 ================  =====  =====  ==================================================
 
 An applied COMMIT record releases, in increasing MU order, the PPA that each
-of its MUs mapped before, unless that entry was unmapped. Releases follow
-record order.
+of its MUs mapped before, unless that entry was unmapped. The releases of one
+record come in order, but releases of different records may interleave in
+any order. ``rel_seq`` names the record. RELEASE records release their PPAs
+once they are durable, while COMMIT and GC records release theirs when they
+are applied, so a RELEASE record's releases can come before those of an
+earlier COMMIT.
 
 The consumer of this port must keep two rules. A released PPA is no longer
 mapped, but a NAND read translated before the release may still target it,
@@ -385,14 +389,20 @@ Requests that meet                                  Outcome
 Two overlapping writes                              sequenced, completed and applied in submission
                                                     order, whatever order their programs finish in
 Two non-overlapping writes                          the order of sequence numbers is free
-Read against a PENDING, ABORTING, READY or          the read proceeds and sees the old mapping
-SEQUENCED overlapping write
+Read against an overlapping write that is not       the read is not held by it and sees the old
+durable when the read's translation starts          mapping
 Read against a DURABLE or APPLYING overlapping      the read waits until the L2P write has returned
 write                                               and sees the new mapping
+Read accepted while an overlapping write is         either mapping; a read waiting behind other
+not yet durable                                     reads may start its translation after the write
+                                                    became durable and then sees the new mapping
 Read against several overlapping writes             the read sees the L2P state after a prefix of
-                                                    the durable records in sequence order, which
-                                                    contains every write completed before the read
-                                                    was accepted
+                                                    the durable COMMIT records in sequence order,
+                                                    which contains every write completed before the
+                                                    read was accepted
+Read against a GC remap that is durable but not     either the source or the destination PPA; both
+yet applied                                         hold the same data, and the source is released
+                                                    only after the remap is applied
 Prefetch of a write against an apply of an          the prefetch waits for the apply's write
 overlapping record                                  response and then reads the new entries
 Apply against a prefetch in flight                  the apply waits until the prefetched entries
@@ -521,9 +531,11 @@ zero beats, so that no record of an earlier lap beyond a torn record can be
 taken for a valid one by a later replay. Intake stays closed until the head
 leaves room for the full summary reserve.
 
-A fresh journal is started with CTRL.INIT instead, which sets the tail and the
-durable and applied pointers to HEAD_OFF and HEAD_SEQ without reading the
-ring. The ring must then hold no valid record at HEAD_OFF.
+A fresh journal is started with CTRL.INIT instead, which sets the tail, the
+next sequence number and the applied pointer to HEAD_OFF and HEAD_SEQ,
+DURABLE_OFF to HEAD_OFF and DURABLE_SEQ to HEAD_SEQ minus one, without
+reading the ring. The registers show the new values at most 4 cycles after
+the write. The ring must then hold no valid record at HEAD_OFF.
 
 Reset
 -----

@@ -16,11 +16,12 @@ class Reporter {
   uint64_t cycle = 0;
   int errors = 0;
   int max_errors = 20;
+  bool halted = false;
 
   void fail(const char* fmt, ...) __attribute__((format(printf, 2, 3))) {
     errors++;
-    if (errors > max_errors) return;
-    char text[1024];
+    if (errors > max_errors || halted) return;
+    char text[4096];
     va_list args;
     va_start(args, fmt);
     vsnprintf(text, sizeof(text), fmt, args);
@@ -32,7 +33,7 @@ class Reporter {
   }
 
   void note(const char* fmt, ...) __attribute__((format(printf, 2, 3))) {
-    char text[1024];
+    char text[4096];
     va_list args;
     va_start(args, fmt);
     vsnprintf(text, sizeof(text), fmt, args);
