@@ -18,7 +18,7 @@ module bza_fifo (
   localparam integer CNT_W = $clog2(DEPTH + 1);
   localparam integer ENTRIES = 1 << PTR_W;
   localparam integer FLOP_LIMIT = 4096;
-  localparam integer USE_RAM = (WIDTH * DEPTH > FLOP_LIMIT) ? 1 : 0;
+  localparam integer USE_RAM = (WIDTH * ENTRIES > FLOP_LIMIT) ? 1 : 0;
 
   input wire clk;
   input wire rst_n;
