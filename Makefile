@@ -8,6 +8,7 @@ LINT_WAIVERS := rtl/lint/bza_awc.vlt
 MACRO_MODELS := rtl/syn/fakeregfile_128x64.v rtl/syn/fakeregfile_64x64.v
 
 BUILD := build
+CI_TARGETS ?= lint test elab
 LINT_DIR := $(BUILD)/lint
 ELAB_DIR := $(BUILD)/elab
 SYNTH_DIR := $(BUILD)/synth
@@ -45,17 +46,17 @@ include tools/tools.mk
 # Run the per-landing checks
 # Every step runs even after a failure, so one report shows them all.
 ci:
-	@status=0; \
-	for target in lint test elab; do \
+	@passed=0; failed=0; \
+	for target in $(CI_TARGETS); do \
 	  echo "==== make $$target"; \
 	  if $(MAKE) --no-print-directory $$target; then \
-	    echo "==== $$target passed"; \
+	    echo "==== $$target passed"; passed=$$((passed + 1)); \
 	  else \
-	    echo "==== $$target FAILED"; status=1; \
+	    echo "==== $$target FAILED"; failed=$$((failed + 1)); \
 	  fi; \
 	done; \
-	if [ $$status -eq 0 ]; then echo "ci: passed"; else echo "ci: FAILED"; fi; \
-	exit $$status
+	echo "ci: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
 
 # Check that every tool CI needs is installed
 tools-check:
@@ -130,25 +131,38 @@ lint-syn:
 # A missing script is a failure, because a check that cannot run has not passed.
 test:
 	@status=0; \
+	units=$$(ls -d dv/unit/*/ 2>/dev/null); \
+	if [ -z "$$units" ]; then \
+	  echo "test: no unit test folders under dv/unit"; status=1; \
+	fi; \
+	mkdir -p $(BUILD)/unit; \
+	echo "test: running the unit tests in parallel, logs in $(BUILD)/unit"; \
+	for folder in $$units; do \
+	  unit=$$(basename $$folder); \
+	  script=dv/unit/$$unit/run.sh; \
+	  if [ ! -x $$script ]; then \
+	    echo "test: $$script is missing or not executable" > $(BUILD)/unit/$$unit.log; \
+	    echo 1 > $(BUILD)/unit/$$unit.rc; \
+	  else \
+	    ( $$script $(BUILD)/unit/$$unit > $(BUILD)/unit/$$unit.log 2>&1; \
+	      echo $$? > $(BUILD)/unit/$$unit.rc ) & \
+	  fi; \
+	done; \
 	if [ -x dv/tb/run_tests.sh ]; then \
 	  echo "test: dv/tb/run_tests.sh"; \
 	  VERILATE="$(VERILATE_COMMAND)" dv/tb/run_tests.sh $(BUILD)/tb || status=1; \
 	else \
 	  echo "test: dv/tb/run_tests.sh is missing or not executable"; status=1; \
 	fi; \
-	units=$$(ls -d dv/unit/*/ 2>/dev/null); \
-	if [ -z "$$units" ]; then \
-	  echo "test: no unit test folders under dv/unit"; status=1; \
-	fi; \
+	wait; \
 	failed_units=""; \
 	for folder in $$units; do \
 	  unit=$$(basename $$folder); \
-	  script=dv/unit/$$unit/run.sh; \
-	  echo "test: unit $$unit"; \
-	  if [ ! -x $$script ]; then \
-	    echo "test: $$script is missing or not executable"; failed_units="$$failed_units $$unit"; \
-	  elif ! $$script $(BUILD)/unit/$$unit; then \
-	    echo "test: unit $$unit FAILED"; failed_units="$$failed_units $$unit"; \
+	  if [ "$$(cat $(BUILD)/unit/$$unit.rc 2>/dev/null)" = 0 ]; then \
+	    echo "test: unit $$unit passed"; \
+	  else \
+	    echo "test: unit $$unit FAILED"; tail -n 20 $(BUILD)/unit/$$unit.log; \
+	    failed_units="$$failed_units $$unit"; \
 	  fi; \
 	done; \
 	if [ -n "$$failed_units" ]; then echo "test: failed units:$$failed_units"; status=1; fi; \
