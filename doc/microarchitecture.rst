@@ -182,6 +182,37 @@ completion queue and pushes the record into the apply queue (``jw_ap_*``,
 always accepted because of the backlog limit). After the first error response
 no later record becomes durable and ``jw_fatal`` is set.
 
+Record types and the summary
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The commit sequencer chooses the next record in the order power-fail summary,
+RELEASE, then COMMIT and GC by round robin. A RELEASE record carries the
+retire-queue entries not yet journaled and at most one aborted slot whose
+programs have all completed and whose prefetch is complete. Retire entries,
+aborted slots and GC requests are marked journaled when their record is
+sequenced (``cs_pt_retire_take``, ``cs_pt_rollback_take``). Once a RELEASE
+record is durable, ``bza_jw_release`` releases its PPAs on ``jw_rel_*``, pops
+the retire entries, frees an aborted slot's rows and slot and posts its
+PROGRAM_FAIL completion. At most four RELEASE records can wait for their
+releases, and while they wait the journal writer starts no further record.
+RELEASE records never enter the apply queue or the backlog.
+
+``bza_cs_gc`` holds the four GC requests. A request with equal or unmapped
+PPAs leaves on ``cs_gc_err_*`` to the apply engine, which answers ERROR.
+
+After ``pw_freeze`` no normal record starts. Once ``jw_idle`` shows that every
+sequenced record is durable or failed, exactly one summary is sequenced. Its
+length comes from a running count of the touched groups of unsequenced
+slots, so no scan is needed, and the builder walks those slots one row a
+cycle, reading their masks from the sequencer's slot table through
+``jw_cs_info_rd_*``. ``jw_summary_done`` rises when the summary is durable, or
+at once if the journal was never opened. ``cs_reserve_ok`` keeps the intake
+closed while the ring lacks room for a full summary.
+
+The completion queue holds 64 entries. The intake starts a write only while
+the slots in use plus ``jw_cpl_pending`` are below 64, so the queue cannot
+overflow when the host stops taking completions.
+
 Apply engine
 ~~~~~~~~~~~~
 
@@ -195,6 +226,20 @@ number), frees the rows, pulses ``ap_slot_free``, unlocks the window and pulses
 ``ap_applied_valid`` with the applied pointer (offset and sequence number of
 the next record). ``cr_apply_pause`` stops new window requests at a record
 boundary, and ``ap_paused`` reports that no apply is in flight while paused.
+
+A GC record asks for a window with ``ap_rl_gc`` and a one-MU mask, reads the
+entry's group, and writes the destination only if the entry holds the
+source. A landed remap enters the forwarding history. After the write
+response the source is released (GC_SOURCE), or after the read the
+destination is released (GC_DROPPED), and the answer leaves on
+``ap_gc_rsp_*`` in record order. Error answers from the commit sequencer are
+merged into the same port between records.
+
+While ``pw_freeze`` is high the engine ignores APPLY_PAUSE, writes COMMIT
+records without forwarding or re-reads, and posts no release or GC answer.
+A GC record still reads its entry and decides. ``ap_idle`` reports an empty
+queue with nothing in flight. An error response on a re-read, a GC read or an
+L2P write sets ``ap_fatal``, and ``ap_err_axi`` logs AXI_READ_ERROR.
 
 Replay engine
 ~~~~~~~~~~~~~
@@ -221,6 +266,20 @@ index is the request tag. A prefetch writes each beat to the old-PPA row of
 its group and unlocks after the last row is written. A host read stores its
 beats in a per-lock buffer, unlocks at the last data beat and posts its
 completion beats in one contiguous run through the completion arbiter.
+
+Power-loss controller
+~~~~~~~~~~~~~~~~~~~~~
+
+``bza_pwr_ctl`` synchronizes ``power_fail_n`` through ``bza_sync`` and counts
+the low cycles against DEBOUNCE. A shorter low pulses ``pw_cnt_glitch``. A
+taken power failure sets ``pw_taken`` and ``pw_freeze`` until reset.
+``quiesce_done`` then rises when the first of three endings holds:
+
+* replay was running at the take, and ``rp_quiesced`` is high,
+* replay was not running, the summary is durable (``jw_summary_done``), and
+  ``ap_idle`` and ``jw_idle`` are high,
+* a fatal error is set (``jw_fatal`` or ``ap_fatal``) and no AXI transaction
+  is outstanding.
 
 Memory port
 ~~~~~~~~~~~
