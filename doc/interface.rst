@@ -434,7 +434,10 @@ Checkpoints
 Firmware keeps a copy of the L2P table and a checkpointed head (HEAD_OFF,
 HEAD_SEQ) such that the copy holds exactly the effect of every record before
 the head. The applied pointer (APPLIED_OFF, APPLIED_SEQ) names the next record
-to apply, and it advances in order at each apply's write response.
+to apply, and it advances in order at each apply's write response. RELEASE
+records are not applied to the table, but the pointer stops at one until all
+its PPAs have left the release port, so a checkpoint never passes a record
+whose releases would be lost at a power cut.
 
 The usual checkpoint is incremental. Firmware reads the journal records from
 the old head up to the applied pointer, applies each COMMIT and landed GC

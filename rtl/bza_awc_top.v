@@ -409,6 +409,9 @@ module bza_awc_top (
   wire jw_idle;
   wire [3:0] jw_pt_retire_pop_cnt;
   wire jw_pt_retire_pop_valid;
+  wire jw_rel_hold;
+  wire [BZA_RING_OFF_W-1:0] jw_rel_hold_off;
+  wire [BZA_SEQ_W-1:0] jw_rel_hold_seq;
   wire [BZA_PPA_W-1:0] jw_rel_ppa;
   wire [2:0] jw_rel_reason;
   wire [BZA_SEQ_W-1:0] jw_rel_seq;
@@ -908,7 +911,10 @@ module bza_awc_top (
       .jw_summary_done(jw_summary_done),
       .jw_cnt_commit(jw_cnt_commit),
       .jw_cnt_rolled_back(jw_cnt_rolled_back),
-      .jw_cpl_pending(jw_cpl_pending)
+      .jw_cpl_pending(jw_cpl_pending),
+      .jw_rel_hold(jw_rel_hold),
+      .jw_rel_hold_seq(jw_rel_hold_seq),
+      .jw_rel_hold_off(jw_rel_hold_off)
   );
 
   // Apply
@@ -1276,6 +1282,9 @@ module bza_awc_top (
       .ap_applied_valid(ap_applied_valid),
       .ap_applied_seq(ap_applied_seq),
       .ap_applied_off(ap_applied_off),
+      .jw_rel_hold(jw_rel_hold),
+      .jw_rel_hold_seq(jw_rel_hold_seq),
+      .jw_rel_hold_off(jw_rel_hold_off),
       .ap_paused(ap_paused),
       .in_slots_used(in_slots_used),
       .sm_rows_free(sm_rows_free),

@@ -33,6 +33,9 @@ module bza_csr (
     ap_applied_valid,
     ap_applied_seq,
     ap_applied_off,
+    jw_rel_hold,
+    jw_rel_hold_seq,
+    jw_rel_hold_off,
     ap_paused,
     in_slots_used,
     sm_rows_free,
@@ -115,6 +118,9 @@ module bza_csr (
   input wire ap_applied_valid;
   input wire [BZA_SEQ_W-1:0] ap_applied_seq;
   input wire [BZA_RING_OFF_W-1:0] ap_applied_off;
+  input wire jw_rel_hold;
+  input wire [BZA_SEQ_W-1:0] jw_rel_hold_seq;
+  input wire [BZA_RING_OFF_W-1:0] jw_rel_hold_off;
   input wire ap_paused;
   input wire [6:0] in_slots_used;
   input wire [BZA_ROWCNT_W-1:0] sm_rows_free;
@@ -286,6 +292,8 @@ module bza_csr (
   reg [31:0] next_seq_hold;
   reg [31:0] durable_seq_hold;
   reg [31:0] applied_seq_hold;
+  wire [BZA_SEQ_W-1:0] shown_seq;
+  wire [BZA_RING_OFF_W-1:0] shown_off;
   reg [31:0] stop_seq_hold;
   reg [31:0] counter[0:COUNTERS-1];
 
@@ -407,8 +415,8 @@ module bza_csr (
       W_DURABLE_OFF: read_value = {{(32 - BZA_RING_OFF_W) {1'b0}}, jw_durable_off};
       W_DURABLE_SEQ_LO: read_value = jw_durable_seq[31:0];
       W_DURABLE_SEQ_HI: read_value = durable_seq_hold;
-      W_APPLIED_OFF: read_value = {{(32 - BZA_RING_OFF_W) {1'b0}}, applied_off};
-      W_APPLIED_SEQ_LO: read_value = applied_seq[31:0];
+      W_APPLIED_OFF: read_value = {{(32 - BZA_RING_OFF_W) {1'b0}}, shown_off};
+      W_APPLIED_SEQ_LO: read_value = shown_seq[31:0];
       W_APPLIED_SEQ_HI: read_value = applied_seq_hold;
       W_REPLAY_STOP_OFF: read_value = {{(32 - BZA_RING_OFF_W) {1'b0}}, rp_stop_off};
       W_REPLAY_STOP_SEQ_LO: read_value = rp_stop_seq[31:0];
@@ -494,7 +502,7 @@ module bza_csr (
         durable_seq_hold <= jw_durable_seq[63:32];
       end
       if (word == W_APPLIED_SEQ_LO) begin
-        applied_seq_hold <= applied_seq[63:32];
+        applied_seq_hold <= shown_seq[63:32];
       end
       if (word == W_REPLAY_STOP_SEQ_LO) begin
         stop_seq_hold <= rp_stop_seq[63:32];
@@ -616,6 +624,11 @@ module bza_csr (
       applied_off <= head_off;
     end
   end
+
+  // Show the older of the applied pointer and a RELEASE record still releasing
+  wire show_hold = jw_rel_hold && (jw_rel_hold_seq < applied_seq);
+  assign shown_seq = show_hold ? jw_rel_hold_seq : applied_seq;
+  assign shown_off = show_hold ? jw_rel_hold_off : applied_off;
 
   // Interrupt status
   // A new event wins over a clear in the same cycle.

@@ -88,7 +88,10 @@ module bza_journal_wr (
     jw_summary_done,
     jw_cnt_commit,
     jw_cnt_rolled_back,
-    jw_cpl_pending
+    jw_cpl_pending,
+    jw_rel_hold,
+    jw_rel_hold_seq,
+    jw_rel_hold_off
 );
 
   `include "bza_params.vh"
@@ -182,6 +185,9 @@ module bza_journal_wr (
   output wire jw_cnt_commit;
   output wire jw_cnt_rolled_back;
   output wire [6:0] jw_cpl_pending;
+  output wire jw_rel_hold;
+  output wire [BZA_SEQ_W-1:0] jw_rel_hold_seq;
+  output wire [BZA_RING_OFF_W-1:0] jw_rel_hold_off;
 
   // Bursts stay inside 16-beat lines, which also keeps them inside 4 KiB
   localparam integer LINE_W = 4;
@@ -209,7 +215,7 @@ module bza_journal_wr (
   localparam integer JOBQ_DEPTH = RELEASE_CREDITS;
   localparam integer JOBQ_CNT_W = $clog2(JOBQ_DEPTH + 1);
   localparam integer JOB_W = BZA_SEQ_W + 4 + RETIRE_IDX_W + 1 + BZA_SLOT_W + BZA_CHUNK_MUS
-      + BZA_HTAG_W;
+      + BZA_HTAG_W + BZA_RING_OFF_W;
   localparam integer CPLQ_DEPTH = BZA_SLOTS;
   localparam integer CPLQ_CNT_W = $clog2(CPLQ_DEPTH + 1);
   localparam integer CPL_W = BZA_HTAG_W + 3;
@@ -614,7 +620,14 @@ module bza_journal_wr (
       .in_valid(job_push),
       .in_ready(jobq_in_ready),
       .in_data({
-        head_seq, head_retire_cnt, head_retire_first, head_has_slot, head_slot, head_mask, head_tag
+        head_seq,
+        head_retire_cnt,
+        head_retire_first,
+        head_has_slot,
+        head_slot,
+        head_mask,
+        head_tag,
+        durable_off_q
       }),
       .out_valid(job_valid),
       .out_ready(job_pop),
@@ -629,7 +642,17 @@ module bza_journal_wr (
   wire [BZA_SLOT_W-1:0] job_slot;
   wire [BZA_CHUNK_MUS-1:0] job_mask;
   wire [BZA_HTAG_W-1:0] job_tag;
-  assign {job_seq, job_retire_cnt, job_retire_first, job_has_slot, job_slot, job_mask, job_tag} = job_data;
+  wire [BZA_RING_OFF_W-1:0] job_start;
+  assign {job_seq, job_retire_cnt, job_retire_first, job_has_slot, job_slot, job_mask, job_tag,
+          job_start} = job_data;
+
+  // Hold the applied pointer at a RELEASE record still releasing
+  // The record's start offset is the durable tail before it, because records
+  // are contiguous. A checkpoint must not pass the record before its PPAs
+  // have left the release port, or a power cut would lose them.
+  assign jw_rel_hold = job_valid;
+  assign jw_rel_hold_seq = job_seq;
+  assign jw_rel_hold_off = job_start;
 
   // Merge completions
   wire commit_cpl_push = durable_commit_q && !pw_freeze;
@@ -740,7 +763,7 @@ module bza_journal_wr (
     end
   end
 
-  assign jw_idle = !recq_out_valid;
+  assign jw_idle = (recq_count == {RECQ_CNT_W{1'b0}});
   assign jw_summary_done = summary_done_q;
 
   // Durability outputs

@@ -194,8 +194,10 @@ module bza_journal_wr_chk (
       w_fire |-> jw_w_last == (w_beats == {1'b0, aw_lens[aw_rd[5:0]]}))
   else $error("W last after %0d beats, AW length %0d", w_beats + 1, aw_lens[aw_rd[5:0]] + 1);
 
+  wire [6:0] aw_ahead = aw_wr - aw_rd;
+
   aw_ahead_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(aw_wr - aw_rd) <= AW_SLOTS)
+  assert property (@(posedge clk) disable iff (!rst_n) aw_ahead <= 7'(AW_SLOTS))
   else $error("more AW bursts ahead of W than the checker tracks");
 
   // Queues never refuse a push

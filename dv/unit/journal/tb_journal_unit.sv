@@ -104,6 +104,9 @@ module tb_journal_unit (
     jw_cnt_commit,
     jw_cnt_rolled_back,
     jw_cpl_pending,
+    jw_rel_hold,
+    jw_rel_hold_seq,
+    jw_rel_hold_off,
     idle_outputs_low
 );
 
@@ -213,6 +216,9 @@ module tb_journal_unit (
   output logic jw_cnt_commit;
   output logic jw_cnt_rolled_back;
   output logic [6:0] jw_cpl_pending;
+  output logic jw_rel_hold;
+  output logic [BZA_SEQ_W-1:0] jw_rel_hold_seq;
+  output logic [BZA_RING_OFF_W-1:0] jw_rel_hold_off;
   output logic idle_outputs_low;
 
   // Record link
@@ -404,7 +410,10 @@ module tb_journal_unit (
       .jw_summary_done(jw_summary_done),
       .jw_cnt_commit(jw_cnt_commit),
       .jw_cnt_rolled_back(jw_cnt_rolled_back),
-      .jw_cpl_pending(jw_cpl_pending)
+      .jw_cpl_pending(jw_cpl_pending),
+      .jw_rel_hold(jw_rel_hold),
+      .jw_rel_hold_seq(jw_rel_hold_seq),
+      .jw_rel_hold_off(jw_rel_hold_off)
   );
 
 endmodule
