@@ -115,7 +115,9 @@ same read returned an error response, so the last beat carries the status of
 the whole read. The PPAs of a READ_ERROR beat are undefined.
 
 Completions of different commands may come in any order, except that the
-completions of two overlapping writes come in submission order.
+OK completions of two overlapping writes come in submission order. A
+PROGRAM_FAIL completion may come at any time after the command's last
+program completion, because an aborted write changes no mapping.
 
 PPA grant
 ~~~~~~~~~
@@ -437,7 +439,12 @@ the head. The applied pointer (APPLIED_OFF, APPLIED_SEQ) names the next record
 to apply, and it advances in order at each apply's write response. RELEASE
 records are not applied to the table, but the pointer stops at one until all
 its PPAs have left the release port, so a checkpoint never passes a record
-whose releases would be lost at a power cut.
+whose releases would be lost at a power cut. A finished RELEASE record is
+passed when a later record is applied, or once no record is in flight, none
+waits to be applied and no release is pending, when the pointer moves to the
+durable tail. A checkpoint taken while the pointer waits at a finished
+RELEASE record is still correct, because replay only releases that record's
+PPAs again, as the Release output section allows.
 
 The usual checkpoint is incremental. Firmware reads the journal records from
 the old head up to the applied pointer, applies each COMMIT and landed GC
@@ -594,7 +601,8 @@ Offset       Name                Access  Fields (reset value)
                                          [3] QUIESCE_DONE, [4] REPLAY_DONE, [5] RING_STALL
 0x064        IRQ_ENABLE          RW      same bits (0)
 0x068        ERRLOG_STATUS       RO      [4:0] entries held, [8] OVERFLOW
-0x06C        ERRLOG_HEAD0        RO      oldest entry: [7:0] code, [15:8] slot (0xFF if none),
+0x06C        ERRLOG_HEAD0        RO      oldest entry: [7:0] code, [15:8] slot (0xFF, no error
+                                         source gives a slot yet),
                                          [31:16] host tag; 0 when empty
 0x070        ERRLOG_HEAD1        RO      oldest entry: detail
 0x074        ERRLOG_POP          WO      [0] pop the oldest entry, [1] clear OVERFLOW
@@ -612,13 +620,15 @@ Offset       Name                Access  Fields (reset value)
 0x0A4        CNT_ROLLED_BACK     RO      PPAs released as rolled back
 0x0A8        CNT_STALE_FWD       RO      stale MUs resolved from the forwarding history
 0x0AC        CNT_STALE_REREAD    RO      stale re-read bursts
-0x0B0        CNT_RING_STALLS     RO      records that waited for ring space
+0x0B0        CNT_RING_STALLS     RO      times the sequencer started waiting for ring space
 0x0B4        CNT_GLITCHES        RO      power_fail_n lows shorter than DEBOUNCE
 0x0B8        CNT_REPLAYED        RO      records applied by replay
 ===========  ==================  ======  ======================================================
 
 STATUS.INTAKE_OPEN is INTAKE_EN and not FATAL and not PF_TAKEN. The counters
-are 32 bits, wrap, and clear on CTRL.CLEAR_COUNTERS. FATAL is set by any AXI
+are 32 bits, wrap, and clear on CTRL.CLEAR_COUNTERS, so the next read returns
+0 unless a new event has been counted. The read-only pointer registers reset
+to 0, except DURABLE_SEQ, which resets to all ones (no record durable). FATAL is set by any AXI
 write error response and stays until reset. IRQ_STATUS bits are set by their
 event and cleared by writing 1. ``irq`` is high while any bit is set in both
 IRQ_STATUS and IRQ_ENABLE.
