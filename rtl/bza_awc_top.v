@@ -1285,6 +1285,8 @@ module bza_awc_top (
       .jw_rel_hold(jw_rel_hold),
       .jw_rel_hold_seq(jw_rel_hold_seq),
       .jw_rel_hold_off(jw_rel_hold_off),
+      .ap_idle(ap_idle),
+      .jw_idle(jw_idle),
       .ap_paused(ap_paused),
       .in_slots_used(in_slots_used),
       .sm_rows_free(sm_rows_free),

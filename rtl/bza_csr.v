@@ -36,6 +36,8 @@ module bza_csr (
     jw_rel_hold,
     jw_rel_hold_seq,
     jw_rel_hold_off,
+    ap_idle,
+    jw_idle,
     ap_paused,
     in_slots_used,
     sm_rows_free,
@@ -121,6 +123,8 @@ module bza_csr (
   input wire jw_rel_hold;
   input wire [BZA_SEQ_W-1:0] jw_rel_hold_seq;
   input wire [BZA_RING_OFF_W-1:0] jw_rel_hold_off;
+  input wire ap_idle;
+  input wire jw_idle;
   input wire ap_paused;
   input wire [6:0] in_slots_used;
   input wire [BZA_ROWCNT_W-1:0] sm_rows_free;
@@ -283,7 +287,6 @@ module bza_csr (
   reg [IRQS-1:0] irq_status;
   reg init_pulse;
   reg replay_pulse;
-  reg clear_pulse;
   reg fatal;
 
   // Captured state
@@ -514,6 +517,11 @@ module bza_csr (
   wire do_write = access && pwrite && write_ok;
   wire [31:0] wdata = pwdata;
 
+  // Clear the counters in the write's own cycle
+  // The next transfer's setup phase samples the read data, so a registered
+  // clear would let that read return the old count.
+  wire clear_now = do_write && (word == W_CTRL) && pstrb[1] && wdata[10];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       intake_en <= 1'b0;
@@ -530,11 +538,9 @@ module bza_csr (
       irq_enable <= {IRQS{1'b0}};
       init_pulse <= 1'b0;
       replay_pulse <= 1'b0;
-      clear_pulse <= 1'b0;
     end else begin
       init_pulse   <= do_write && (word == W_CTRL) && pstrb[1] && wdata[8];
       replay_pulse <= do_write && (word == W_CTRL) && pstrb[1] && wdata[9];
-      clear_pulse  <= do_write && (word == W_CTRL) && pstrb[1] && wdata[10];
       if (do_write) begin
         case (word)
           W_CTRL: begin
@@ -606,6 +612,27 @@ module bza_csr (
 
   assign log_read_fatal = ap_err_axi || (rd_fatal && !rd_fatal_seen);
 
+  // Catch up over finished RELEASE records
+  // RELEASE records never pass the apply engine. Once no record is in flight,
+  // none waits to be applied and no release is pending, for four cycles in a
+  // row, every durable record is finished and the pointer may move to the
+  // durable tail. The four cycles cover the hand-over of a record that has
+  // just become durable to the apply queue.
+  reg [2:0] quiet_q;
+  reg [BZA_SEQ_W-1:0] durable_next_q;
+  wire quiet_now = ap_idle && jw_idle && !jw_rel_hold;
+  wire catch_up = quiet_now && (quiet_q == 3'd4) && (durable_next_q != applied_seq);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet_q <= 3'd0;
+      durable_next_q <= {BZA_SEQ_W{1'b0}};
+    end else begin
+      quiet_q <= !quiet_now ? 3'd0 : (quiet_q == 3'd4) ? 3'd4 : quiet_q + 3'd1;
+      durable_next_q <= jw_durable_seq + 1'b1;
+    end
+  end
+
   // Applied pointer
   // A fresh journal starts fully applied, so INIT loads the head, and a
   // finished replay has applied everything up to its stop point.
@@ -622,6 +649,9 @@ module bza_csr (
     end else if (init_pulse) begin
       applied_seq <= {head_seq_hi, head_seq_lo};
       applied_off <= head_off;
+    end else if (catch_up) begin
+      applied_seq <= durable_next_q;
+      applied_off <= jw_durable_off;
     end
   end
 
@@ -685,7 +715,7 @@ module bza_csr (
       end
     end else begin
       for (i = 0; i < COUNTERS; i = i + 1) begin
-        if (clear_pulse) begin
+        if (clear_now) begin
           counter[i] <= 32'd0;
         end else if (count_hit[i]) begin
           counter[i] <= counter[i] + 32'd1;

@@ -763,7 +763,13 @@ module bza_journal_wr (
     end
   end
 
+  // Report idle from the record count
+  // A RAM-backed queue shows its head two cycles after the push, so its
+  // valid would report idle while a record is already queued.
   assign jw_idle = (recq_count == {RECQ_CNT_W{1'b0}});
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_recq_valid = recq_out_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
   assign jw_summary_done = summary_done_q;
 
   // Durability outputs

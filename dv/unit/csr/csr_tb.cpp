@@ -233,6 +233,8 @@ class Bench {
     dut_->jw_fatal = 0;
     dut_->ap_applied_valid = 0;
     dut_->jw_rel_hold = 0;
+    dut_->ap_idle = 0;
+    dut_->jw_idle = 0;
     dut_->quiesce_done = 0;
     dut_->pw_taken = 0;
     dut_->ap_paused = 0;
