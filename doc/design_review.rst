@@ -25,7 +25,7 @@ given. A row whose feature is not built yet says so.
      - data corruption
      - A prefetch lock is held until its last old-PPA row is written. That
        unlock is "prefetch complete", the event that the stale rule uses.
-     - ``prefetch_vs_apply``; range-lock unit test; range-lock pipeline model
+     - ``prefetch_vs_apply``, ``gc_vs_prefetch``; range-lock unit test
    * - DR-2
      - A dependency column cleared outside the compare pipeline was missed by
        the row being written in stage 2, so the younger write never became
@@ -33,7 +33,7 @@ given. A row whose feature is not built yet says so.
      - hang
      - Every out-of-pipeline slot event (sequenced, durable, freed) is applied
        to the stage-2 decision of the same cycle.
-     - ``intake_vs_sequence``; range-lock unit test; range-lock pipeline model
+     - ``intake_at_sequence``; range-lock unit test
    * - DR-3
      - A read of a durable range queued behind many applies waited for all of
        them.
@@ -41,14 +41,14 @@ given. A row whose feature is not built yet says so.
      - "Being applied" spans durability to the L2P write response, because
        the completion is posted at durability. The backlog limit of 16
        records bounds the wait. Prefetches wait only for held windows.
-     - ``read_vs_write_states``
+     - ``read_states``, ``read_states_dense``
    * - DR-4
      - Per-entry shadow storage needed more RAM port cycles than exist at the
        32-entry rate, and prefetch beats would stall RREADY.
      - target missed
      - Rows of four entries aligned to L2P beats, one slot-table word per
        slot, entry state in flops, and buffer space reserved before every AR.
-     - ``rate_32``; AXI checker (RREADY always high)
+     - ``target_32``; memory-port checker (RREADY always high)
    * - DR-5
      - A released PPA can still be the target of a NAND read translated
        before the release.
@@ -62,8 +62,7 @@ given. A row whose feature is not built yet says so.
      - hang or data corruption
      - The reserve is computed from the localparams (517 beats at full size)
        and asserted in the commit sequencer.
-     - ``ring_reserve``; commit-sequencer checker. The power-fail part is not
-       built yet.
+     - ``ring_full``; commit-sequencer checker
    * - DR-7
      - The summary copied journaled retire entries and aborting slots again
        and missed the destinations of accepted GC requests.
@@ -77,14 +76,14 @@ given. A row whose feature is not built yet says so.
      - data corruption
      - The ABORTING state keeps tags until every outstanding program has
        completed, and only then writes the rollback record.
-     - not built yet (failure feature)
+     - ``fail_abort_outstanding``
    * - DR-9
      - Overlapping applies each waited for a DRAM round trip and a re-read,
        which missed the rate and the quiesce bound.
      - target missed
      - A forwarding history of the last eight applies supplies stale old
        PPAs. Quiesce applies plain writes.
-     - ``same_range_stream``; ``rate_32``
+     - ``target_same_range``, ``target_32``
    * - DR-10
      - A head taken from the durable tail skipped unapplied records, and a
        table copy taken during applies held a record after the head.
@@ -98,14 +97,15 @@ given. A row whose feature is not built yet says so.
      - target at risk
      - The rate runs use program latencies of 200 to 2,000 cycles and report
        the backlog.
-     - ``rate_1``
+     - ``target_single``
    * - DR-12
      - A journal write error advanced the durable tail. A reset with AXI
        transactions outstanding left responses with reused IDs.
      - data corruption
      - An error response makes nothing durable and is fatal. The interconnect
        and flash back end are reset with the block.
-     - ``journal_write_error``; ``reset_mid_traffic``
+     - ``axi_errors``, ``journal_write_error``; ``reset_traffic``,
+       ``reset_mid_traffic``
    * - R-1
      - Replay from an old head releases a PPA a second time after the back
        end has already granted it again for live data.
