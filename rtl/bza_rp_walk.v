@@ -172,23 +172,24 @@ module bza_rp_walk (
   reg count_ok;
   reg range_ok;
   reg [BZA_MU_OFF_W-1:0] mu_last;
-  reg [2:0] retired_beats;
-  reg [10:0] rolled_beats;
-  reg [2:0] gcdrop_beats;
+  reg [3:0] retired_beats;
+  reg [11:0] rolled_beats;
+  reg [3:0] gcdrop_beats;
 
   // Second check stage
   wire [BZA_GROUP_W-1:0] group_last = mu_last[BZA_MU_OFF_W-1:2];
   wire [BZA_GROUP_W-1:0] group_span = group_last - group_first;
   wire [BZA_REC_LEN_W-1:0] commit_len = {{(BZA_REC_LEN_W - BZA_GROUP_W) {1'b0}}, group_span} + COMMIT_MIN_LEN;
-  wire [10:0] retired_end = {8'd0, retired_beats};
-  wire [10:0] rolled_end = retired_end + rolled_beats;
-  wire [BZA_REC_LEN_W-1:0] release_len = {1'b0, rolled_end} + {9'd0, gcdrop_beats} + BARE_LEN;
+  // The RELEASE section counts are in beats
+  wire [12:0] retired_end = {9'd0, retired_beats};
+  wire [12:0] rolled_end = retired_end + {1'b0, rolled_beats};
+  wire [12:0] release_len = rolled_end + {9'd0, gcdrop_beats} + {1'b0, BARE_LEN};
   reg len_ok;
   always @(*) begin
     case (hdr_type)
       BZA_REC_COMMIT: len_ok = count_ok && range_ok && (hdr_len == commit_len);
       BZA_REC_GC: len_ok = (hdr_len == GC_LEN);
-      default: len_ok = (hdr_len == release_len) && (hdr_len <= RELEASE_MAX_LEN);
+      default: len_ok = (release_len == {1'b0, hdr_len}) && (hdr_len <= RELEASE_MAX_LEN);
     endcase
   end
 
@@ -664,9 +665,9 @@ module bza_rp_walk (
       count_ok <= (hdr_count != {BZA_COUNT_W{1'b0}}) && (hdr_count <= COUNT_MAX);
       range_ok <= (({2'b00, mu_first} + {1'b0, hdr_count}) <= RANGE_END);
       mu_last <= mu_first + hdr_count[BZA_MU_OFF_W-1:0] - 1'b1;
-      retired_beats <= {1'b0, hdr_retired[3:2]} + {2'b00, |hdr_retired[1:0]};
-      rolled_beats <= {1'b0, hdr_rolled[11:2]} + {10'd0, |hdr_rolled[1:0]};
-      gcdrop_beats <= {1'b0, hdr_gcdrop[3:2]} + {2'b00, |hdr_gcdrop[1:0]};
+      retired_beats <= hdr_retired;
+      rolled_beats <= hdr_rolled;
+      gcdrop_beats <= hdr_gcdrop;
     end
 
     if (state == S_VERDICT) begin
@@ -678,8 +679,8 @@ module bza_rp_walk (
       };
       groups_m1 <= group_span;
       pay_beats <= hdr_len - BARE_LEN;
-      sec_retired_end <= retired_end;
-      sec_rolled_end <= rolled_end;
+      sec_retired_end <= retired_end[10:0];
+      sec_rolled_end <= rolled_end[10:0];
     end
 
     if (body_payload && is_gc) begin

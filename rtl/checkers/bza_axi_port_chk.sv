@@ -182,7 +182,8 @@ module bza_axi_port_chk (
 
   b_id_known :
   assert property (@(posedge clk) disable iff (!rst_n)
-      axi_bvalid |-> axi_bid == BZA_AXI_ID_W'(0) || axi_bid == BZA_AXI_ID_W'(1))
+      axi_bvalid |-> axi_bid == BZA_AXI_ID_JOURNAL || axi_bid == BZA_AXI_ID_L2P ||
+          axi_bid == BZA_AXI_ID_REPLAY)
   else $error("B with unknown ID %0d", axi_bid);
 
   word_queue_room :

@@ -153,11 +153,14 @@ struct Encoder {
                                          const std::vector<uint32_t>& rolled,
                                          const std::vector<uint32_t>& dropped, bool summary,
                                          uint64_t seq) {
-    const unsigned payload = (retired.size() + 3) / 4 + (rolled.size() + 3) / 4 +
-                             (dropped.size() + 3) / 4;
-    const uint32_t aux = static_cast<uint32_t>(retired.size() & 0xF) |
-                         (static_cast<uint32_t>(rolled.size() & 0xFFF) << 4) |
-                         (static_cast<uint32_t>(dropped.size() & 0xF) << 16);
+    // Section counts are in beats, as the specification's record format says
+    const unsigned retired_beats = (retired.size() + 3) / 4;
+    const unsigned rolled_beats = (rolled.size() + 3) / 4;
+    const unsigned dropped_beats = (dropped.size() + 3) / 4;
+    const unsigned payload = retired_beats + rolled_beats + dropped_beats;
+    const uint32_t aux = static_cast<uint32_t>(retired_beats & 0xF) |
+                         (static_cast<uint32_t>(rolled_beats & 0xFFF) << 4) |
+                         (static_cast<uint32_t>(dropped_beats & 0xF) << 16);
     std::vector<Beat> beats;
     beats.push_back(Header(kRelease, summary ? 1 : 0, payload + 2, 0, aux, seq));
     Section(beats, retired);
@@ -266,7 +269,7 @@ ModelResult ModelReplay(Memory mem, uint32_t head_off, uint64_t head_seq,
       const unsigned retired = aux & 0xF;
       const unsigned rolled = (aux >> 4) & 0xFFF;
       const unsigned dropped = (aux >> 16) & 0xF;
-      const unsigned want = 2 + (retired + 3) / 4 + (rolled + 3) / 4 + (dropped + 3) / 4;
+      const unsigned want = 2 + retired + rolled + dropped;
       len_ok = len == want && len <= kSummaryReserve;
     }
     if (!len_ok || len > room) return stop(kStopLength, false), out;
@@ -317,8 +320,8 @@ ModelResult ModelReplay(Memory mem, uint32_t head_off, uint64_t head_seq,
         out.releases.push_back({dst, kGcDropped, seq});
       }
     } else {
-      const unsigned retired_beats = ((aux & 0xF) + 3) / 4;
-      const unsigned rolled_beats = (((aux >> 4) & 0xFFF) + 3) / 4;
+      const unsigned retired_beats = aux & 0xF;
+      const unsigned rolled_beats = (aux >> 4) & 0xFFF;
       for (unsigned j = 0; j + 2 < len; ++j) {
         const unsigned reason =
             j < retired_beats ? kRetired
