@@ -57,6 +57,10 @@ std::vector<uint32_t> RefModel::mapped_lpns() const {
   return lpns;
 }
 
+void RefModel::for_each_ppa(const std::function<void(uint32_t ppa, PpaState state)>& visit) const {
+  for (const auto& entry : ledger_) visit(entry.first, entry.second.state);
+}
+
 Command* RefModel::find_tag(uint16_t tag) {
   auto it = by_tag_.find(tag);
   return it == by_tag_.end() ? nullptr : it->second;
@@ -97,7 +101,7 @@ void RefModel::on_desc(const Desc& desc, uint64_t cycle) {
     counter_invalid++;
   } else if (desc.read) {
     counter_reads++;
-    command->read_lo = completed_prefix_;
+    command->read_lo = std::max(completed_prefix_, next_seq_);
   } else {
     counter_writes++;
     command->ppa.assign(desc.count, kPpaNone);
@@ -250,11 +254,13 @@ void RefModel::on_cpl(const CplBeat& beat, uint64_t cycle) {
       report_.fail("write tag 0x%04x completed with status %u", beat.tag, beat.status);
     }
 
-    // Check submission order of overlapping writes
-    if (command->valid) {
+    // Check submission order of OK completions of overlapping writes
+    // An aborted write changes no mapping, so its PROGRAM_FAIL completion is free to come later.
+    if (command->valid && beat.status == kCplOk) {
       for (const auto& other : by_tag_) {
         const Command* older = other.second;
-        if (older->id < command->id && !older->desc.read && overlaps(*older, *command) && !older->completed)
+        if (older->id < command->id && !older->desc.read && overlaps(*older, *command) && !older->completed &&
+            !older->aborting)
           report_.fail("write tag 0x%04x completed before older overlapping write tag 0x%04x", beat.tag,
                        older->desc.tag);
       }
@@ -314,6 +320,43 @@ uint32_t RefModel::value_at(uint32_t lpn, uint64_t prefix) const {
 }
 
 // Check a read against every allowed prefix of durable records
+//
+// The COMMIT records a read sees form one prefix in sequence order that holds
+// every record durable when the read was accepted. A GC remap that was durable
+// but not applied at that point may be seen or not, each LPN on its own.
+
+bool RefModel::read_value_allowed(uint32_t lpn, uint32_t value, uint64_t prefix, uint64_t accept_cycle) const {
+  auto it = history_.find(lpn);
+  if (it == history_.end()) return value == initial(lpn);
+  const auto& steps = it->second;
+  int base = -1;
+  size_t limit = steps.size();
+  for (size_t k = 0; k < steps.size(); k++) {
+    bool commit = record_type(steps[k].first) == kRecCommit;
+    if (!commit) continue;
+    if (steps[k].first < prefix) {
+      base = (int)k;
+    } else {
+      limit = k;
+      break;
+    }
+  }
+  int lowest = base;
+  for (size_t k = base + 1; k < limit; k++) {
+    auto applied = applied_cycle_.find(steps[k].first);
+    if (applied != applied_cycle_.end() && applied->second < accept_cycle) lowest = (int)k;
+  }
+  for (int k = lowest; k < (int)limit; k++) {
+    uint32_t at = k < 0 ? initial(lpn) : steps[k].second;
+    if (at == value) return true;
+  }
+  return false;
+}
+
+uint32_t RefModel::record_type(uint64_t seq) const {
+  auto info = record_info_.find(seq);
+  return info == record_info_.end() ? 0 : info->second.first;
+}
 
 void RefModel::finish_read(Command& command, uint64_t cycle) {
   (void)cycle;
@@ -331,12 +374,13 @@ void RefModel::finish_read(Command& command, uint64_t cycle) {
     auto it = history_.find(command.desc.lpn + i);
     if (it == history_.end()) continue;
     for (const auto& step : it->second)
-      if (step.first + 1 > low && step.first + 1 <= high) candidates.insert(step.first + 1);
+      if (record_type(step.first) == kRecCommit && step.first + 1 > low && step.first + 1 <= high)
+        candidates.insert(step.first + 1);
   }
   for (uint64_t prefix : candidates) {
     bool match = true;
     for (uint32_t i = 0; i < command.desc.count && match; i++)
-      match = value_at(command.desc.lpn + i, prefix) == command.got[i];
+      match = read_value_allowed(command.desc.lpn + i, command.got[i], prefix, command.accept_cycle);
     if (match) return;
   }
   std::string detail;
@@ -355,8 +399,8 @@ void RefModel::finish_read(Command& command, uint64_t cycle) {
     detail += line + describe_history(lpn);
     listed++;
   }
-  report_.fail("read tag 0x%04x LPN 0x%08x count %u accepted at %" PRIu64 " matches no single prefix of the durable "
-               "records that holds every write completed before it%s",
+  report_.fail("read tag 0x%04x LPN 0x%08x count %u accepted at %" PRIu64 " matches no prefix of the durable COMMIT "
+               "records that holds every record durable before it%s",
                command.desc.tag, command.desc.lpn, command.desc.count, command.accept_cycle, detail.c_str());
 }
 
@@ -404,26 +448,30 @@ void RefModel::on_release(uint32_t ppa, uint32_t reason, uint64_t seq) {
     report_.fail("PPA 0x%08x released twice (reason %u seq 0x%" PRIx64 ")", ppa, reason, seq);
     return;
   }
-  if (releases_.empty()) {
-    report_.fail("unexpected release PPA 0x%08x reason %u seq 0x%" PRIx64 ", none expected", ppa, reason, seq);
+
+  // Find the next release of the same record
+  auto front = std::find_if(releases_.begin(), releases_.end(), [&](const ExpectedRelease& e) { return e.seq == seq; });
+  if (front == releases_.end()) {
+    report_.fail("unexpected release PPA 0x%08x reason %u seq 0x%" PRIx64 ", none expected from that record", ppa,
+                 reason, seq);
     return;
   }
-  const ExpectedRelease& front = releases_.front();
-  if (front.ppa == ppa && front.reason == reason && front.seq == seq) {
-    releases_.pop_front();
-    if (entry != ledger_.end()) entry->second.state = PpaState::kReleased;
-    return;
+  auto pending = apply_writes_left_.find(seq);
+  if (pending != apply_writes_left_.end() && pending->second > 0)
+    report_.fail("release PPA 0x%08x reason %u seq 0x%" PRIx64 " before %u L2P entries of its record were written", ppa,
+                 reason, seq, pending->second);
+  auto match = front;
+  if (front->ppa != ppa || front->reason != reason) {
+    match = std::find_if(front, releases_.end(), [&](const ExpectedRelease& e) {
+      return e.ppa == ppa && e.reason == reason && e.seq == seq;
+    });
+    if (strict_release_order || match == releases_.end())
+      report_.fail("release PPA 0x%08x reason %u seq 0x%" PRIx64 ", expected PPA 0x%08x reason %u next from that record",
+                   ppa, reason, seq, front->ppa, front->reason);
+    if (match == releases_.end()) return;
   }
-  auto match = std::find_if(releases_.begin(), releases_.end(), [&](const ExpectedRelease& e) {
-    return e.ppa == ppa && e.reason == reason && e.seq == seq;
-  });
-  if (strict_release_order || match == releases_.end())
-    report_.fail("release PPA 0x%08x reason %u seq 0x%" PRIx64 ", expected PPA 0x%08x reason %u seq 0x%" PRIx64, ppa,
-                 reason, seq, front.ppa, front.reason, front.seq);
-  if (match != releases_.end()) {
-    releases_.erase(match);
-    if (entry != ledger_.end()) entry->second.state = PpaState::kReleased;
-  }
+  releases_.erase(match);
+  if (entry != ledger_.end()) entry->second.state = PpaState::kReleased;
 }
 
 // GC port
@@ -573,6 +621,7 @@ void RefModel::apply_commit(const Record& record, uint64_t seq, uint32_t lpn, ui
   command->durable_cycle = record.durable_cycle;
   command->applies_left = count;
   by_seq_[seq] = command;
+  apply_writes_left_[seq] = count;
   counter_commits++;
 
   // Move the map and queue the releases in MU order
@@ -616,6 +665,7 @@ void RefModel::apply_gc(const Record& record, uint64_t seq) {
     history_[lpn].push_back({seq, req.dst});
     applies_[lpn].push_back({seq, req.dst});
     pending_applies_++;
+    apply_writes_left_[seq] = 1;
     ledger_[req.dst].state = PpaState::kMapped;
   } else {
     it->second.result = kGcDropped;
@@ -652,7 +702,9 @@ void RefModel::apply_release(const Record& record, uint64_t seq, uint32_t aux, u
             report_.fail("RELEASE seq 0x%" PRIx64 " retires PPA 0x%08x in state %s", seq, ppa, ppa_state_name(state));
           counter_retired++;
         } else if (section == 1) {
-          if (!owner || (!owner->aborting && !summary) || owner->committed)
+          // A summary may roll back a PPA taken from the grant port before its program was issued
+          bool granted = summary && state == PpaState::kGranted;
+          if (!granted && (!owner || (!owner->aborting && !summary) || owner->committed))
             report_.fail("RELEASE seq 0x%" PRIx64 " rolls back PPA 0x%08x of no aborted command", seq, ppa);
           if (owner) owner->rollback_durable = true;
           counter_rolled_back++;
@@ -683,6 +735,8 @@ void RefModel::on_l2p_write(uint32_t lpn, uint32_t value, uint64_t aw_cycle, uin
     queue.erase(queue.begin(), match);
   }
   applied_cycle_[queue.front().first] = cycle;
+  auto left = apply_writes_left_.find(queue.front().first);
+  if (left != apply_writes_left_.end() && left->second > 0) left->second--;
   auto owner = by_seq_.find(queue.front().first);
   if (owner != by_seq_.end()) {
     Command* command = owner->second;

@@ -171,6 +171,7 @@ class RefModel {
   bool tag_in_flight(uint16_t tag) const { return by_tag_.count(tag) != 0; }
   bool gc_tag_in_flight(uint8_t tag) const { return gc_.count(tag) != 0; }
   std::vector<uint32_t> mapped_lpns() const;
+  void for_each_ppa(const std::function<void(uint32_t ppa, PpaState state)>& visit) const;
 
   std::string describe_inflight(size_t limit) const;
 
@@ -185,6 +186,8 @@ class RefModel {
   void apply_release(const Record& record, uint64_t seq, uint32_t aux, uint32_t flags);
   void expect_release(uint32_t ppa, uint32_t reason, uint64_t seq);
   uint32_t value_at(uint32_t lpn, uint64_t prefix) const;
+  bool read_value_allowed(uint32_t lpn, uint32_t value, uint64_t prefix, uint64_t accept_cycle) const;
+  uint32_t record_type(uint64_t seq) const;
   std::string describe_history(uint32_t lpn) const;
   void finish_read(Command& command, uint64_t cycle);
   bool overlaps(const Command& a, const Command& b) const;
@@ -209,6 +212,7 @@ class RefModel {
   std::unordered_map<uint64_t, Command*> by_seq_;
   std::unordered_map<uint64_t, std::pair<uint32_t, uint64_t>> record_info_;
   std::unordered_map<uint64_t, uint64_t> applied_cycle_;
+  std::unordered_map<uint64_t, uint32_t> apply_writes_left_;
 
   struct PpaEntry {
     PpaState state;

@@ -22,8 +22,17 @@ void StreamWatch::check(Reporter& report, bool valid, bool ready, const std::vec
 
 Beat AxiDram::read_beat(uint64_t addr) const {
   auto it = memory_.find(addr >> 4);
-  if (it == memory_.end()) return Beat{{0, 0, 0, 0}};
-  return it->second;
+  if (it != memory_.end()) return it->second;
+  if (volatile_seed == 0 || in_ring(addr)) return Beat{{0, 0, 0, 0}};
+  Beat beat;
+  uint64_t value = (addr >> 4) * 0x9E3779B97F4A7C15ull ^ volatile_seed;
+  for (int i = 0; i < 4; i++) {
+    value ^= value >> 29;
+    value *= 0xBF58476D1CE4E5B9ull;
+    value ^= value >> 32;
+    beat.w[i] = (uint32_t)value;
+  }
+  return beat;
 }
 
 void AxiDram::write_beat(uint64_t addr, const Beat& beat, uint16_t strobe) {
@@ -52,7 +61,45 @@ void AxiDram::clear_volatile() {
   }
 }
 
+std::vector<Beat> AxiDram::ring_image() const {
+  std::vector<Beat> image(kRingBeats);
+  for (uint32_t i = 0; i < kRingBeats; i++) image[i] = read_beat(ring_base + 16ull * i);
+  return image;
+}
+
+void AxiDram::load_ring(const std::vector<Beat>& image) {
+  for (uint32_t i = 0; i < kRingBeats && i < image.size(); i++) memory_[(ring_base >> 4) + i] = image[i];
+  ring_undo_.clear();
+}
+
+std::vector<uint64_t> AxiDram::unacked_ring_beats() const {
+  std::vector<uint64_t> beats;
+  for (const auto& entry : ring_undo_) beats.push_back(entry.first);
+  return beats;
+}
+
+void AxiDram::revert_ring_beat(uint64_t addr) {
+  auto it = ring_undo_.find(addr);
+  if (it == ring_undo_.end()) return;
+  memory_[addr >> 4] = it->second;
+  ring_undo_.erase(it);
+}
+
+bool AxiDram::journal_burst_open() const {
+  for (const auto& burst : awaiting_w_)
+    if (burst->id == 0 && !burst->data.empty()) return true;
+  return false;
+}
+
+void AxiDram::store_arrival(const WriteBurst& burst, size_t index) {
+  uint64_t addr = burst.addr + 16ull * index;
+  if (burst.error || !in_ring(addr)) return;
+  ring_undo_.emplace(addr, read_beat(addr));
+  write_beat(addr, burst.data[index], burst.strobe[index]);
+}
+
 void AxiDram::reset() {
+  ring_undo_.clear();
   awaiting_w_.clear();
   responses_.clear();
   early_w_.clear();
@@ -225,6 +272,7 @@ void AxiDram::update(uint64_t cycle) {
         report_.fail("WLAST=%d on beat %zu of a %u-beat burst", beat.last, burst->data.size(), burst->beats);
       burst->data.push_back(beat.data);
       burst->strobe.push_back(beat.strobe);
+      store_arrival(*burst, burst->data.size() - 1);
       early_w_.pop_front();
     }
     if (burst->data.size() == burst->beats) {
@@ -247,6 +295,7 @@ void AxiDram::update(uint64_t cycle) {
                      burst->beats, burst->addr);
       burst->data.push_back(w_payload_.data);
       burst->strobe.push_back(w_payload_.strobe);
+      store_arrival(*burst, burst->data.size() - 1);
       if (burst->data.size() == burst->beats) {
         finish_wdata(burst, cycle);
         responses_.push_back(std::move(awaiting_w_.front()));
@@ -259,8 +308,13 @@ void AxiDram::update(uint64_t cycle) {
   if (b_fire_) {
     WriteBurst* burst = b_hold_;
     burst->b_cycle = cycle;
-    if (!burst->error)
-      for (uint32_t i = 0; i < burst->beats; i++) write_beat(burst->addr + 16ull * i, burst->data[i], burst->strobe[i]);
+    for (uint32_t i = 0; i < burst->beats; i++) {
+      uint64_t addr = burst->addr + 16ull * i;
+      if (in_ring(addr))
+        ring_undo_.erase(addr);
+      else if (!burst->error)
+        write_beat(addr, burst->data[i], burst->strobe[i]);
+    }
     done_writes.push_back(*burst);
     WriteBurst record = *burst;
     record.data.clear();

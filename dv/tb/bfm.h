@@ -71,6 +71,7 @@ struct ReadBurst {
 class AxiDram {
  public:
   AxiDram(Vbza_awc_top* top, Rng& rng, Reporter& report) : top_(top), rng_(rng), report_(report) {}
+  void attach(Vbza_awc_top* top) { top_ = top; }
 
   // Configuration
   int latency = 100;
@@ -86,6 +87,18 @@ class AxiDram {
   void clear_all() { memory_.clear(); }
   void clear_volatile();
   bool in_ring(uint64_t addr) const { return addr >= ring_base && addr < ring_base + 16ull * kRingBeats; }
+
+  // Persistent journal region
+  // Ring beats are stored as their W beats arrive, so a cut can tear a record.
+  // Beats of bursts not yet answered can be taken back to model a lost write.
+  std::vector<Beat> ring_image() const;
+  void load_ring(const std::vector<Beat>& image);
+  std::vector<uint64_t> unacked_ring_beats() const;
+  void revert_ring_beat(uint64_t addr);
+  bool journal_burst_open() const;
+
+  // Beats never written outside the ring read as random data when nonzero
+  uint64_t volatile_seed = 0;
 
   // Error injection, each used once
   std::function<bool(const WriteBurst&)> fail_write;
@@ -109,11 +122,13 @@ class AxiDram {
   void check_attributes(const char* channel, uint64_t addr, uint32_t len, uint32_t size, uint32_t burst,
                         uint32_t lock, uint32_t cache, uint32_t prot);
   void finish_wdata(WriteBurst* burst, uint64_t cycle);
+  void store_arrival(const WriteBurst& burst, size_t index);
 
   Vbza_awc_top* top_;
   Rng& rng_;
   Reporter& report_;
   std::unordered_map<uint64_t, Beat> memory_;
+  std::map<uint64_t, Beat> ring_undo_;
   uint64_t now_ = 0;
 
   std::deque<std::unique_ptr<WriteBurst>> awaiting_w_;
@@ -154,6 +169,7 @@ struct ProgRequest {
 class Flash {
  public:
   Flash(Vbza_awc_top* top, Rng& rng, Reporter& report) : top_(top), rng_(rng), report_(report) {}
+  void attach(Vbza_awc_top* top) { top_ = top; }
 
   // Configuration
   int latency_min = 200;
@@ -214,6 +230,7 @@ struct ScheduledDesc {
 class Host {
  public:
   Host(Vbza_awc_top* top, Rng& rng, Reporter& report) : top_(top), rng_(rng), report_(report) {}
+  void attach(Vbza_awc_top* top) { top_ = top; }
 
   double cpl_backpressure = 0.25;
   double rel_backpressure = 0.25;
@@ -264,6 +281,7 @@ class Host {
 class Apb {
  public:
   Apb(Vbza_awc_top* top, Reporter& report) : top_(top), report_(report) {}
+  void attach(Vbza_awc_top* top) { top_ = top; }
 
   void start(bool write, uint16_t addr, uint32_t data, uint8_t strobe);
   bool busy() const { return phase_ != 0; }

@@ -32,6 +32,8 @@ Env::Env(const std::string& test, uint64_t seed, int argc, char** argv)
       apb(top.get(), report) {
   report.test = test;
   report.seed = seed;
+  for (int i = 1; i < argc; i++)
+    if (argv[i][0] == '+') plusargs.push_back(argv[i]);
 
   // Place the table and the ring above 4 GiB, 4 KiB aligned
   l2p_base = ((uint64_t)rng.uniform(0x10, 0x3F) << 32) | ((uint64_t)rng.uniform(0, 0xFFFFF) << 12);
@@ -51,6 +53,8 @@ Env::~Env() { top->final(); }
 
 void Env::step() {
   if (!ok()) return;
+  if (step_hook) step_hook();
+  if (!ok()) return;
   if (in_reset_) {
     host.drive(true);
     flash.drive(true);
@@ -68,7 +72,7 @@ void Env::step() {
     apb.drive();
   }
   top->rst_n = !in_reset_;
-  top->power_fail_n = 1;
+  top->power_fail_n = power_good;
   top->clk = 0;
   top->eval();
   report.cycle = cycle;
@@ -82,7 +86,7 @@ void Env::step() {
     apb.sample();
     if (cycle > reset_release_cycle_ + 1 && (!top->axi_bready || !top->axi_rready))
       report.fail("axi_bready=%d axi_rready=%d, both must be high out of reset", top->axi_bready, top->axi_rready);
-    if (top->quiesce_done) report.fail("quiesce_done high without a power failure");
+    if (top->quiesce_done && !quiesce_allowed) report.fail("quiesce_done high without a power failure");
   }
 
   top->clk = 1;
@@ -135,6 +139,12 @@ bool Env::run_until(const std::function<bool()>& done, uint64_t timeout, const c
 
 void Env::dispatch() {
   bool progress = host.fired() || flash.fired() || dram.fired();
+  if (host.rel_fire) release_log.push_back(ExpectedRelease{host.rel_ppa, host.rel_reason, host.rel_seq});
+  if (dispatch_hook) {
+    dispatch_hook();
+    if (progress) last_progress_ = cycle;
+    return;
+  }
   if (host.desc_fire) model->on_desc(host.desc, cycle);
   if (host.cpl_shown) model->on_cpl_presented(host.cpl_shown_tag, cycle);
   if (flash.grant_fire) model->on_grant(flash.grant_taken);
@@ -189,6 +199,41 @@ void Env::power_up() {
   assert_reset();
   run(8);
   release_reset();
+}
+
+// Replace the block by a new instance with its own random start state
+void Env::replace_dut(uint64_t reset_seed) {
+#if VM_COVERAGE
+  if (!coverage_file.empty()) {
+    std::string base = coverage_file;
+    if (base.size() > 4 && base.compare(base.size() - 4, 4, ".dat") == 0) base.resize(base.size() - 4);
+    context->coveragep()->write(base + "_dut" + std::to_string(dut_count_) + ".dat");
+    context->coveragep()->clear();
+  }
+#endif
+  dut_count_++;
+  top->final();
+  top.reset();
+  context->randSeed((int)(reset_seed & 0x7FFFFFFF) | 1);
+  top.reset(new Vbza_awc_top(context.get()));
+  dram.attach(top.get());
+  flash.attach(top.get());
+  host.attach(top.get());
+  apb.attach(top.get());
+}
+
+// Power the block up again after a cut, with only the ring kept
+void Env::power_on(uint64_t reset_seed) {
+  std::vector<Beat> ring = dram.ring_image();
+  replace_dut(reset_seed);
+  powered_off_ = false;
+  power_good = true;
+  quiesce_allowed = false;
+  summary_may_use_reserve = false;
+  dram.clear_all();
+  dram.load_ring(ring);
+  dram.volatile_seed = reset_seed * 0x2545F4914F6CDD1Dull + 1;
+  power_up();
 }
 
 void Env::assert_reset() {
@@ -262,12 +307,7 @@ bool Env::bring_up(bool enable_intake) {
   parse_off = head_off;
   journal_start_off = head_off;
   journal_start_seq = head_seq;
-  run(16);
-  uint32_t tail = apb_read(reg::kTailOff);
-  uint64_t next = apb_read64(reg::kNextSeqLo);
-  if (tail != head_off || next != head_seq)
-    report.fail("after INIT TAIL_OFF=%u NEXT_SEQ=0x%" PRIx64 ", expected %u and 0x%" PRIx64, tail, next, head_off,
-                head_seq);
+  check_init_pointers();
 
   if (enable_intake) {
     apb_write(reg::kCtrl, reg::kCtrlIntakeEn);
@@ -277,6 +317,24 @@ bool Env::bring_up(bool enable_intake) {
   report.note("bring-up done: L2P_BASE 0x%010" PRIx64 " JNL_BASE 0x%010" PRIx64 " HEAD %u seq 0x%" PRIx64, l2p_base,
               jnl_base, head_off, head_seq);
   return ok();
+}
+
+// Check the pointers that INIT sets, read from the fourth cycle after the write
+void Env::check_init_pointers() {
+  run(2);
+  uint32_t tail = apb_read(reg::kTailOff) & 0x3FFF;
+  uint64_t next = apb_read64(reg::kNextSeqLo);
+  uint32_t durable_off = apb_read(reg::kDurableOff) & 0x3FFF;
+  uint64_t durable_seq = apb_read64(reg::kDurableSeqLo);
+  uint32_t applied_off = apb_read(reg::kAppliedOff) & 0x3FFF;
+  uint64_t applied_seq = apb_read64(reg::kAppliedSeqLo);
+  if (tail != head_off || durable_off != head_off || applied_off != head_off)
+    report.fail("after INIT TAIL_OFF %u DURABLE_OFF %u APPLIED_OFF %u, expected all %u", tail, durable_off, applied_off,
+                head_off);
+  if (next != head_seq || applied_seq != head_seq || durable_seq != head_seq - 1)
+    report.fail("after INIT NEXT_SEQ 0x%" PRIx64 " APPLIED_SEQ 0x%" PRIx64 " DURABLE_SEQ 0x%" PRIx64
+                ", expected 0x%" PRIx64 ", 0x%" PRIx64 " and 0x%" PRIx64,
+                next, applied_seq, durable_seq, head_seq, head_seq, head_seq - 1);
 }
 
 // Firmware access
@@ -398,8 +456,10 @@ void Env::journal_commit(const WriteBurst& burst) {
   for (uint32_t i = 0; i < burst.beats; i++) {
     uint32_t offset = (first + i) % kRingBeats;
     uint32_t distance = (offset + kRingBeats - fw_head_off) % kRingBeats;
-    if (distance > kRingBeats - kSummaryReserve - 2)
-      report.fail("journal write at ring offset %u reaches the summary reserve before head %u", offset, fw_head_off);
+    uint32_t limit = summary_may_use_reserve ? kRingBeats - 2 : kRingBeats - kSummaryReserve - 2;
+    if (distance > limit)
+      report.fail("journal write at ring offset %u reaches the %s before head %u", offset,
+                  summary_may_use_reserve ? "head" : "summary reserve", fw_head_off);
     acked_[offset] = 1;
     beat_aw_[offset] = burst.aw_cycle;
   }
@@ -506,7 +566,7 @@ void Env::final_checks(bool registers) {
   if (next != model->next_seq() || applied_seq != next)
     report.fail("NEXT_SEQ 0x%" PRIx64 " APPLIED_SEQ 0x%" PRIx64 ", expected both 0x%" PRIx64, next, applied_seq,
                 model->next_seq());
-  if (model->records() > 0 && durable_seq != model->next_seq() - 1)
+  if (durable_seq != model->next_seq() - 1)
     report.fail("DURABLE_SEQ 0x%" PRIx64 ", expected the last record 0x%" PRIx64, durable_seq, model->next_seq() - 1);
   uint32_t status = apb_read(reg::kStatus);
   if (reg::status_slots(status) != 0 || reg::status_backlog(status) != 0 || (status & reg::kStatusFatal))

@@ -60,7 +60,7 @@ class Env {
   void step();
   void run(uint64_t cycles);
   bool run_until(const std::function<bool()>& done, uint64_t timeout, const char* what);
-  bool ok() const { return !report.stopped() && !stopped_; }
+  bool ok() const { return !report.stopped() && !stopped_ && !powered_off_; }
   void stop() {
     stopped_ = true;
     report.halted = true;
@@ -75,6 +75,7 @@ class Env {
   void pick_chunks(size_t count);
   void init_table();
   bool bring_up(bool enable_intake = true);
+  void check_init_pointers();
 
   // Firmware access
   uint32_t apb_read(uint16_t addr, bool* slverr = nullptr);
@@ -89,6 +90,23 @@ class Env {
   Desc random_desc(double read_probability, double invalid_probability);
   Desc range_desc(bool read, uint32_t chunk, uint32_t offset, uint32_t count);
   bool random_gc(GcReq* req, double error_probability);
+
+  // Power and replay support
+  // power_good drives power_fail_n. step_hook runs at the start of every cycle
+  // and may cut power; while power is off every loop of the test stops. A
+  // dispatch_hook takes the place of the model for the transfers of a cycle.
+  bool power_good = true;
+  bool quiesce_allowed = false;
+  bool summary_may_use_reserve = false;
+  std::function<void()> step_hook;
+  std::function<void()> dispatch_hook;
+  std::vector<ExpectedRelease> release_log;
+  std::string coverage_file;
+  std::vector<std::string> plusargs;
+  void power_off() { powered_off_ = true; }
+  bool powered_off() const { return powered_off_; }
+  void replace_dut(uint64_t reset_seed);
+  void power_on(uint64_t reset_seed);
 
   // End of test
   bool drain(uint64_t timeout);
@@ -117,6 +135,8 @@ class Env {
 
   bool in_reset_ = false;
   bool stopped_ = false;
+  bool powered_off_ = false;
+  int dut_count_ = 0;
   uint64_t last_progress_ = 0;
   uint64_t reset_release_cycle_ = 0;
   uint16_t tag_counter_ = 0;

@@ -24,8 +24,12 @@ if [ ${#cases[@]} -eq 0 ]; then
   exit 1
 fi
 
-# List the bound checkers present now
-find "$root/rtl/checkers" -name '*.sv' 2>/dev/null | sort > "$build/checkers.f"
+# List the bound checkers present now, or take a given list
+if [ -n "${CHECKERS:-}" ]; then
+  cp "$CHECKERS" "$build/checkers.f"
+else
+  find "$root/rtl/checkers" -name '*.sv' 2>/dev/null | sort > "$build/checkers.f"
+fi
 echo "checkers: $(wc -l < "$build/checkers.f")"
 
 options=(--cc --exe --build -j 8 --assert --x-initial unique --x-assign unique -O2

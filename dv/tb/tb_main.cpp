@@ -34,8 +34,10 @@ int main(int argc, char** argv) {
   printf("RUN %s seed=%llu\n", test, (unsigned long long)seed_value);
   fflush(stdout);
   bza::Env env(test, seed_value, argc, argv);
+  const char* coverage_name = plusarg(argc, argv, "coverage_file");
+  env.coverage_file = coverage_name ? coverage_name : "coverage.dat";
 
-  // Let a run check releases per record only, to look past an ordering fault
+  // Let a run take the releases of one record in any order, to look past an ordering fault
   const char* order = plusarg(argc, argv, "release_order");
   if (order && !strcmp(order, "record")) {
     env.strict_release_order = false;
@@ -44,8 +46,7 @@ int main(int argc, char** argv) {
   table.at(test)(env);
   int status = env.finish();
 #if VM_COVERAGE
-  const char* coverage = plusarg(argc, argv, "coverage_file");
-  env.context->coveragep()->write(coverage ? coverage : "coverage.dat");
+  env.context->coveragep()->write(env.coverage_file);
 #endif
   return status;
 }

@@ -12,8 +12,6 @@ namespace bza {
 
 namespace {
 
-const uint64_t kDecisionWindow = 8;
-
 const Command* find_command(const Env& env, uint16_t tag) {
   const auto& commands = env.model->commands();
   for (auto it = commands.rbegin(); it != commands.rend(); ++it)
@@ -144,9 +142,8 @@ void test_reverse_order(Env& env) {
 
 // A read against an overlapping write in every state
 //
-// A read accepted within kDecisionWindow cycles of the write becoming durable
-// may see either mapping, because the block orders a read a few cycles after
-// its handshake.
+// A read accepted after the write became durable must see the new mapping. One
+// accepted earlier may see either mapping, but all of it.
 
 void run_read_states(Env& env, uint64_t spacing, bool need_every_state) {
   const int iterations = 300;
@@ -169,6 +166,7 @@ void run_read_states(Env& env, uint64_t spacing, bool need_every_state) {
 
   static const char* names[6] = {"pending", "ready", "sequenced", "durable", "applying", "freed"};
   int hits[6] = {0, 0, 0, 0, 0, 0};
+  int early_new = 0;
   uint64_t max_lag = 0, late_new = 0;
   for (size_t k = 0; k < pairs.size(); k++) {
     const Command* w = find_command(env, pairs[k].first);
@@ -184,15 +182,17 @@ void run_read_states(Env& env, uint64_t spacing, bool need_every_state) {
                                          : 5;
     hits[state]++;
 
-    // Check old or new mapping away from the durable edge
+    // Check the whole range old or new, and new once durable
     bool saw_new = r->got[2] == w->ppa[0];
-    if (saw_new && at < w->durable_cycle) late_new = std::max(late_new, w->durable_cycle - at);
-    bool want_old = at + kDecisionWindow < w->durable_cycle;
-    bool want_new = at > w->durable_cycle + kDecisionWindow;
+    if (saw_new && at <= w->durable_cycle) {
+      early_new++;
+      late_new = std::max(late_new, w->durable_cycle - at);
+    }
+    bool need_new = at > w->durable_cycle;
     for (uint32_t i = 0; i < 8; i++) {
       uint32_t seen = r->got[2 + i];
-      uint32_t expected = want_old ? env.model->initial(w->desc.lpn + i) : w->ppa[i];
-      if ((want_old || want_new) && seen != expected) {
+      uint32_t expected = saw_new || need_new ? w->ppa[i] : env.model->initial(w->desc.lpn + i);
+      if (seen != expected) {
         uint64_t table = chunk_addr(env, w->chunk);
         uint64_t read_ar = 0;
         for (const ReadBurst& burst : env.dram.read_log)
@@ -203,16 +203,16 @@ void run_read_states(Env& env, uint64_t spacing, bool need_every_state) {
         env.report.fail("read tag 0x%04x accepted at %" PRIu64 " in state %s saw 0x%08x at LPN 0x%08x, expected the %s "
                         "PPA 0x%08x (write: programs done %" PRIu64 ", record AW %" PRIu64 ", durable %" PRIu64
                         ", L2P AW %" PRIu64 ", L2P B %" PRIu64 "; next table read AR %" PRIu64 ")",
-                        r->desc.tag, at, names[state], seen, w->desc.lpn + i, want_old ? "old" : "new", expected,
-                        w->last_prog_cycle, w->jnl_aw_cycle, w->durable_cycle, w->l2p_aw_cycle, w->l2p_done_cycle,
-                        read_ar);
+                        r->desc.tag, at, names[state], seen, w->desc.lpn + i, expected == w->ppa[i] ? "new" : "old",
+                        expected, w->last_prog_cycle, w->jnl_aw_cycle, w->durable_cycle, w->l2p_aw_cycle,
+                        w->l2p_done_cycle, read_ar);
         break;
       }
     }
   }
-  env.report.note("reads waited up to %" PRIu64 " cycles at the intake; a read accepted %" PRIu64
-                  " cycles before the write was durable saw the new mapping",
-                  max_lag, late_new);
+  env.report.note("%d reads accepted before the write was durable saw the new mapping, the earliest %" PRIu64
+                  " cycles before", early_new, late_new);
+  env.report.note("reads waited up to %" PRIu64 " cycles at the intake", max_lag);
   for (int state = 0; state < 6; state++) {
     env.report.note("reads accepted while the write was %-9s: %d", names[state], hits[state]);
     if (hits[state] == 0 && need_every_state)
@@ -222,8 +222,7 @@ void run_read_states(Env& env, uint64_t spacing, bool need_every_state) {
 
 void test_read_states(Env& env) { run_read_states(env, 60, true); }
 
-// Pile reads up behind applies; each must still see the old mapping of a
-// write that was not durable when the read was taken
+// Pile reads up behind applies, so that some translate after the write became durable
 void test_read_states_dense(Env& env) { run_read_states(env, 20, false); }
 
 // A younger overlapping write offered around the cycle the older one is sequenced
