@@ -54,6 +54,7 @@ module bza_axi_port_chk (
 );
 
   `include "bza_params.vh"
+  `include "bza_defs.vh"
 
   input logic clk;
   input logic rst_n;
