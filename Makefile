@@ -40,7 +40,7 @@ NUM_CORES ?= $(shell nproc)
 
 include tools/tools.mk
 
-.PHONY: ci tools-check tool-versions syn-list lint lint-lists lint-format lint-sim lint-syn test elab synth \
+.PHONY: coverage mutants ci tools-check tool-versions syn-list lint lint-lists lint-format lint-sim lint-syn test elab synth \
 	model formal clean
 
 # Run the per-landing checks
@@ -202,7 +202,18 @@ model:
 	@test -x dv/protocol/run.sh || { echo "model: dv/protocol/run.sh is missing"; exit 1; }
 	dv/protocol/run.sh $(BUILD)/model
 
-# Run the formal proofs, outside CI
+# Measure line and branch coverage of the RTL over the top-level tests
+# Coverage needs Verilator's own build, so this target never uses the team
+# simulator. It fails below 90% of lines or branches.
+coverage:
+	COVERAGE_MIN=90 dv/tb/coverage.sh $(BUILD)/coverage
+
+# Run the mutants of the mutant table against their tests
+mutants:
+	@test -x dv/mutants/run.sh || { echo "mutants: dv/mutants/run.sh is missing"; exit 1; }
+	dv/mutants/run.sh $(BUILD)/mutants
+
+# Run the formal proofs
 formal:
 	@test -x dv/formal/run.sh || { echo "formal: dv/formal/run.sh is missing"; exit 1; }
 	dv/formal/run.sh $(BUILD)/formal

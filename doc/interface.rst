@@ -322,7 +322,9 @@ Bits       Field        Meaning
 In a RELEASE header the aux word holds the number of payload beats of each
 section: retired in bits 35:32, rolled back in bits 47:36 and GC dropped in
 bits 51:48. Bits 63:52 are 0. Every lane of a RELEASE payload that is not
-0xFFFFFFFF names one PPA, released with the reason of its section.
+0xFFFFFFFF names one PPA, released with the reason of its section. A
+RELEASE record is never longer than the summary reserve (517 beats), and
+replay treats a longer one as a length error.
 
 The payload follows the header.
 
@@ -625,7 +627,8 @@ Offset       Name                Access  Fields (reset value)
 0x0B8        CNT_REPLAYED        RO      records applied by replay
 ===========  ==================  ======  ======================================================
 
-STATUS.INTAKE_OPEN is INTAKE_EN and not FATAL and not PF_TAKEN. The counters
+STATUS.INTAKE_OPEN is INTAKE_EN and not FATAL and not PF_TAKEN, while the
+ring has room for the full summary reserve. The counters
 are 32 bits, wrap, and clear on CTRL.CLEAR_COUNTERS, so the next read returns
 0 unless a new event has been counted. The read-only pointer registers reset
 to 0, except DURABLE_SEQ, which resets to all ones (no record durable). FATAL is set by any AXI

@@ -1458,9 +1458,11 @@ void test_power_torn_r2(Env& env) {
 }
 
 // Fill the ring to the summary reserve with records that release nothing
+// A RELEASE record is at most the summary reserve long, so the filler uses
+// records of that size.
 void fill_to_reserve(PowerHarness& harness, uint32_t beats) {
   while (beats > 0) {
-    uint32_t length = std::min<uint32_t>(beats, 4000);
+    uint32_t length = std::min<uint32_t>(beats, kSummaryReserve);
     if (beats - length > 0 && beats - length < 3) length -= 3;
     harness.place(release_record(harness.fabricate_seq, false, {}, lanes({}, length - 2), {}));
     beats -= length;
@@ -1477,7 +1479,11 @@ void test_power_reserve_full(Env& env) {
   harness.resume(false);
   harness.checkpoints_enabled = false;
 
-  // Fill every slot with a full chunk and fail eight first programs
+  // Fill every slot with a full chunk and fail six first programs
+  // Six retired PPAs still take the two retired beats of the largest summary.
+  // Eight would fill the retire queue, whose back-pressure on program
+  // completions is specified, and the programs behind it could then not
+  // finish while the ring has no room for a RELEASE record.
   std::map<std::pair<uint16_t, uint32_t>, int> attempts;
   std::set<uint16_t> failing;
   env.flash.latency_min = 300;
@@ -1488,7 +1494,7 @@ void test_power_reserve_full(Env& env) {
   };
   for (int i = 0; i < 64; i++) {
     Desc desc = write_desc(env, env.chunks[i], 0, 32);
-    if (i < 8) failing.insert(desc.tag);
+    if (i < 6) failing.insert(desc.tag);
     env.host.push(desc);
   }
   for (int i = 0; i < 4; i++) {
@@ -1499,7 +1505,7 @@ void test_power_reserve_full(Env& env) {
   }
   env.watchdog_enabled = false;
   env.run_until([&] {
-    return env.host.queued() == 0 && env.flash.outstanding() == 0 && env.model->counter_prog_fails >= 8 &&
+    return env.host.queued() == 0 && env.flash.outstanding() == 0 && env.model->counter_prog_fails >= 6 &&
            env.model->inflight() == 64;
   }, 60000, "every slot to fill");
   env.run(500);
