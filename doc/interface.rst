@@ -162,7 +162,9 @@ once a RELEASE record naming it is durable), takes a new PPA and is reissued
 with the same tag. When a command's failures exceed RETRY_LIMIT it is aborted:
 it issues nothing more, waits for all its outstanding programs, releases all
 its PPAs with reason ROLLED_BACK once its RELEASE record is durable, and
-completes with PROGRAM_FAIL. Its L2P entries never change. While failed PPAs
+completes with PROGRAM_FAIL. Its L2P entries never change. Its rollback
+waits until its prefetch of the old entries is complete, so no late prefetch
+can touch a slot that has been reused. While failed PPAs
 wait in a full retire queue, ``prog_cpl_ready`` may stay low.
 
 Release output
@@ -218,6 +220,10 @@ then maps the destination and releases the source (GC_SOURCE). Otherwise it
 is dropped and the destination is released (GC_DROPPED). A request with equal
 source and destination, or with either PPA 0xFFFFFFFF, is answered ERROR and
 logged without a journal record.
+
+The remap decision compares PPAs, so the source PPA of an accepted GC request
+must not be granted again until the request has been answered. Otherwise a
+write that reuses the PPA for the same LPN would make a stale remap land.
 
 Power and status
 ~~~~~~~~~~~~~~~~
