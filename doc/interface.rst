@@ -503,6 +503,12 @@ finished, because no record can become durable any more. Firmware must
 discard any unfinished table copy after a power failure and keep its previous
 checkpoint and head.
 
+A power loss without a taken power failure (a hard cut, or hold-up energy that
+ends before ``quiesce_done``) may tear the record being written. Replay then
+stops at the torn record, so every command stays all-or-nothing, but the PPAs
+of commands that were not yet durable are named in no record and are not
+released. The FTL must recover those from its own scan of open blocks.
+
 Replay
 ------
 
