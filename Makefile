@@ -204,9 +204,12 @@ model:
 
 # Measure line and branch coverage of the RTL over the top-level tests
 # Coverage needs Verilator's own build, so this target never uses the team
-# simulator. It fails below 90% of lines or branches.
+# simulator. It fails below 90% of lines or branches. The power-cut campaign
+# runs in make test only, because under Verilator's coverage build it would
+# take most of the CI time while adding little coverage to the directed
+# power tests.
 coverage:
-	COVERAGE_MIN=90 dv/tb/coverage.sh $(BUILD)/coverage
+	COVERAGE_MIN=90 TEST_EXCLUDE='^power_cut_campaign$$' dv/tb/coverage.sh $(BUILD)/coverage
 
 # Run the mutants of the mutant table against their tests
 mutants:

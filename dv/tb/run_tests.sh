@@ -17,7 +17,9 @@ limit=${TEST_TIMEOUT:-900}
 lists=("$root"/dv/tests/cases/tests*.txt)
 
 # Select the tests
-mapfile -t cases < <(cat "${lists[@]}" | grep -v '^\s*#' | grep -v '^\s*$' | awk -v f="$filter" '$1 ~ f')
+exclude=${TEST_EXCLUDE:-}
+mapfile -t cases < <(cat "${lists[@]}" | grep -v '^\s*#' | grep -v '^\s*$' |
+  awk -v f="$filter" -v x="$exclude" '$1 ~ f && (x == "" || $1 !~ x)')
 if [ ${#cases[@]} -eq 0 ]; then
   echo "no test matches '$filter'"
   echo "0 passed, 1 failed"
