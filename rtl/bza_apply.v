@@ -75,6 +75,7 @@ module bza_apply (
     cs_gc_err_tag,
     ap_err_gc,
     ap_err_gc_tag,
+    cr_gc_logged,
     ap_slot_free_valid,
     ap_slot_free_slot,
     ap_applied_valid,
@@ -167,6 +168,7 @@ module bza_apply (
   input wire [BZA_GC_TAG_W-1:0] cs_gc_err_tag;
   output reg ap_err_gc;
   output reg [BZA_GC_TAG_W-1:0] ap_err_gc_tag;
+  input wire cr_gc_logged;
   output wire ap_slot_free_valid;
   output wire [BZA_SLOT_W-1:0] ap_slot_free_slot;
   output wire ap_applied_valid;
@@ -712,14 +714,21 @@ module bza_apply (
   reg [1:0] rsp_result;
   wire error_take = cs_gc_err_valid && ap_cs_gc_err_ready;
 
+  // Hold an error answer until the error log has its entry
+  // Software reads the log once it sees ERROR, so the answer waits for the
+  // log to report the entry written or dropped. The register stays reserved
+  // meanwhile, and an answer still waiting at the freeze is discarded.
+  reg log_wait;
+
   reg running;
-  assign cp_gc_rsp_free = !rsp_valid || gc_rsp_ready;
-  assign ap_cs_gc_err_ready = running && !rsp_valid && !cp_gc_busy && !pw_freeze;
+  assign cp_gc_rsp_free = (!rsp_valid || gc_rsp_ready) && !log_wait;
+  assign ap_cs_gc_err_ready = running && !rsp_valid && !log_wait && !cp_gc_busy && !pw_freeze;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       running <= 1'b0;
       rsp_valid <= 1'b0;
+      log_wait <= 1'b0;
       rsp_tag <= {BZA_GC_TAG_W{1'b0}};
       rsp_result <= BZA_GC_LANDED;
       ap_err_gc <= 1'b0;
@@ -727,11 +736,19 @@ module bza_apply (
     end else begin
       running   <= 1'b1;
       ap_err_gc <= error_take;
-      if (cp_gc_rsp_valid || error_take) begin
+
+      if (error_take) begin
+        log_wait <= 1'b1;
+      end else if (cr_gc_logged) begin
+        log_wait <= 1'b0;
+      end
+
+      if (cp_gc_rsp_valid || (log_wait && cr_gc_logged && !pw_freeze)) begin
         rsp_valid <= 1'b1;
       end else if (gc_rsp_ready) begin
         rsp_valid <= 1'b0;
       end
+
       if (cp_gc_rsp_valid) begin
         rsp_tag <= cp_gc_rsp_tag;
         rsp_result <= cp_gc_rsp_result;

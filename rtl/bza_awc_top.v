@@ -316,6 +316,7 @@ module bza_awc_top (
   wire cr_apply_pause;
   wire [BZA_DEBOUNCE_W-1:0] cr_debounce;
   wire cr_fatal;
+  wire cr_gc_logged;
   wire [BZA_RING_OFF_W-1:0] cr_head_off;
   wire [BZA_SEQ_W-1:0] cr_head_seq;
   wire cr_init;
@@ -990,6 +991,7 @@ module bza_awc_top (
       .cs_gc_err_tag(cs_gc_err_tag),
       .ap_err_gc(ap_err_gc),
       .ap_err_gc_tag(ap_err_gc_tag),
+      .cr_gc_logged(cr_gc_logged),
       .ap_slot_free_valid(ap_slot_free_valid),
       .ap_slot_free_slot(ap_slot_free_slot),
       .ap_applied_valid(ap_applied_valid),
@@ -1274,6 +1276,7 @@ module bza_awc_top (
       .cr_head_seq(cr_head_seq),
       .cr_retry_limit(cr_retry_limit),
       .cr_debounce(cr_debounce),
+      .cr_gc_logged(cr_gc_logged),
       .cs_tail(cs_tail),
       .cs_next_seq(cs_next_seq),
       .cs_backlog(cs_backlog),
@@ -1287,6 +1290,7 @@ module bza_awc_top (
       .jw_rel_hold_off(jw_rel_hold_off),
       .ap_idle(ap_idle),
       .jw_idle(jw_idle),
+      .cs_reserve_ok(cs_reserve_ok),
       .ap_paused(ap_paused),
       .in_slots_used(in_slots_used),
       .sm_rows_free(sm_rows_free),

@@ -25,6 +25,7 @@ module bza_csr (
     cr_head_seq,
     cr_retry_limit,
     cr_debounce,
+    cr_gc_logged,
     cs_tail,
     cs_next_seq,
     cs_backlog,
@@ -38,6 +39,7 @@ module bza_csr (
     jw_rel_hold_off,
     ap_idle,
     jw_idle,
+    cs_reserve_ok,
     ap_paused,
     in_slots_used,
     sm_rows_free,
@@ -112,6 +114,7 @@ module bza_csr (
   output wire [BZA_SEQ_W-1:0] cr_head_seq;
   output wire [BZA_RETRY_W-1:0] cr_retry_limit;
   output wire [BZA_DEBOUNCE_W-1:0] cr_debounce;
+  output wire cr_gc_logged;
   input wire [BZA_RING_OFF_W-1:0] cs_tail;
   input wire [BZA_SEQ_W-1:0] cs_next_seq;
   input wire [4:0] cs_backlog;
@@ -125,6 +128,7 @@ module bza_csr (
   input wire [BZA_RING_OFF_W-1:0] jw_rel_hold_off;
   input wire ap_idle;
   input wire jw_idle;
+  input wire cs_reserve_ok;
   input wire ap_paused;
   input wire [6:0] in_slots_used;
   input wire [BZA_ROWCNT_W-1:0] sm_rows_free;
@@ -298,7 +302,9 @@ module bza_csr (
   wire [BZA_SEQ_W-1:0] shown_seq;
   wire [BZA_RING_OFF_W-1:0] shown_off;
   reg [31:0] stop_seq_hold;
-  reg [31:0] counter[0:COUNTERS-1];
+  reg [31:0] count_q[0:COUNTERS-1];
+  reg clear_q;
+  wire [31:0] counter[0:COUNTERS-1];
 
   // Error log
   wire [4:0] log_count;
@@ -338,11 +344,12 @@ module bza_csr (
       .log_head0(log_head0),
       .log_head1(log_head1),
       .log_pushed(log_pushed),
-      .log_dropped(log_dropped)
+      .log_dropped(log_dropped),
+      .log_gc_done(cr_gc_logged)
   );
 
   // Status word
-  wire intake_open = intake_en && !fatal && !pw_taken;
+  wire intake_open = intake_en && !fatal && !pw_taken && cs_reserve_ok;
   wire [31:0] status_word = {
     3'b000,
     cs_backlog,
@@ -517,10 +524,27 @@ module bza_csr (
   wire do_write = access && pwrite && write_ok;
   wire [31:0] wdata = pwdata;
 
-  // Clear the counters in the write's own cycle
-  // The next transfer's setup phase samples the read data, so a registered
-  // clear would let that read return the old count.
+  // Clear the counters a cycle after the write
+  // The clear is registered to keep the APB decode off the 32-bit counter
+  // increments. The next transfer's setup phase samples the read data in
+  // that cycle, so a counter reads as zero while clear_q is high, and an
+  // event in that cycle counts from zero.
+  genvar index;
+  generate
+    for (index = 0; index < COUNTERS; index = index + 1) begin : g_counter
+      assign counter[index] = clear_q ? 32'd0 : count_q[index];
+    end
+  endgenerate
+
   wire clear_now = do_write && (word == W_CTRL) && pstrb[1] && wdata[10];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_q <= 1'b0;
+    end else begin
+      clear_q <= clear_now;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -711,14 +735,14 @@ module bza_csr (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (i = 0; i < COUNTERS; i = i + 1) begin
-        counter[i] <= 32'd0;
+        count_q[i] <= 32'd0;
       end
     end else begin
       for (i = 0; i < COUNTERS; i = i + 1) begin
-        if (clear_now) begin
-          counter[i] <= 32'd0;
+        if (clear_q) begin
+          count_q[i] <= {31'd0, count_hit[i]};
         end else if (count_hit[i]) begin
-          counter[i] <= counter[i] + 32'd1;
+          count_q[i] <= count_q[i] + 32'd1;
         end
       end
     end

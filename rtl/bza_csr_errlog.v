@@ -26,7 +26,8 @@ module bza_csr_errlog (
     log_head0,
     log_head1,
     log_pushed,
-    log_dropped
+    log_dropped,
+    log_gc_done
 );
 
   `include "bza_params.vh"
@@ -58,6 +59,7 @@ module bza_csr_errlog (
   output wire [BZA_APB_DATA_W-1:0] log_head1;
   output wire log_pushed;
   output wire log_dropped;
+  output wire log_gc_done;
 
   localparam integer SOURCES = 8;
   localparam integer LOG_DEPTH = 16;
@@ -209,16 +211,24 @@ module bza_csr_errlog (
   reg  overflow;
   reg  pushed;
   reg  dropped;
+  reg  gc_done;
   wire lost = (drain && !log_in_ready) || (event_push && !event_in_ready);
+
+  // Report the GC error settled
+  // The apply engine posts the ERROR answer only after this pulse, so the
+  // entry is readable by then. A lost entry is reported as well.
+  wire gc_settled = (drain && pick[SOURCES-1]) || (ap_err_gc && !event_in_ready);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       overflow <= 1'b0;
       pushed   <= 1'b0;
       dropped  <= 1'b0;
+      gc_done  <= 1'b0;
     end else begin
       pushed  <= log_push;
       dropped <= lost;
+      gc_done <= gc_settled;
       if (lost) begin
         overflow <= 1'b1;
       end else if (log_clear_overflow) begin
@@ -230,6 +240,7 @@ module bza_csr_errlog (
   assign log_overflow = overflow;
   assign log_pushed = pushed;
   assign log_dropped = dropped;
+  assign log_gc_done = gc_done;
 
   // Oldest entry
   assign log_head0 = log_valid ? {

@@ -52,6 +52,9 @@ module bza_apply_chk (
     input logic ap_cs_gc_err_ready,
     input logic [7:0] cs_gc_err_tag,
     input logic ap_err_gc,
+    input logic [7:0] ap_err_gc_tag,
+    input logic cr_gc_logged,
+    input logic log_wait,
     input logic pw_freeze,
     input logic ap_idle,
     input logic ap_fatal,
@@ -163,10 +166,22 @@ module bza_apply_chk (
   a_no_error_take_after_freeze :
   assert property (pw_freeze |-> !ap_cs_gc_err_ready);
   a_error_logged :
-  assert property (cs_gc_err_valid && ap_cs_gc_err_ready |=> ap_err_gc
-      && ap_gc_rsp_valid && ap_gc_rsp_result == GC_ERROR && ap_gc_rsp_tag == $past(
+  assert property (cs_gc_err_valid && ap_cs_gc_err_ready |=> ap_err_gc && log_wait
+      && ap_err_gc_tag == $past(
       cs_gc_err_tag
   ));
+  a_error_after_log :
+  assert property (ap_gc_rsp_valid && ap_gc_rsp_result == GC_ERROR && !$past(
+      ap_gc_rsp_valid && !gc_rsp_ready
+  ) |-> $past(
+      log_wait && cr_gc_logged
+  ));
+  a_error_answered :
+  assert property (log_wait && cr_gc_logged && !pw_freeze |=> ap_gc_rsp_valid
+      && ap_gc_rsp_result == GC_ERROR && ap_gc_rsp_tag == ap_err_gc_tag);
+  // The log settles a GC error within its event queue's drain time
+  a_error_settles :
+  assert property (ap_err_gc |-> ##[1:40] !log_wait);
 
   // Idle means nothing on any request port
   a_idle_quiet :
@@ -303,6 +318,9 @@ bind bza_apply bza_apply_chk u_apply_chk (
     .ap_cs_gc_err_ready(ap_cs_gc_err_ready),
     .cs_gc_err_tag(cs_gc_err_tag),
     .ap_err_gc(ap_err_gc),
+    .ap_err_gc_tag(ap_err_gc_tag),
+    .cr_gc_logged(cr_gc_logged),
+    .log_wait(log_wait),
     .pw_freeze(pw_freeze),
     .ap_idle(ap_idle),
     .ap_fatal(ap_fatal),

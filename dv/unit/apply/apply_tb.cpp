@@ -44,6 +44,7 @@ struct Options {
   int gc_ready_percent = 100;  // GC response port readiness
   int freeze_at = -1;       // applied record count at which the power fail is taken
   int freeze_extra = 6;     // records still made durable after the freeze
+  bool freeze_in_log_wait = false;  // take the power fail while an ERROR answer waits for the log
   int read_error_at = -1;   // AXI read index that returns SLVERR
   double max_cycles_per_record = 0.0;  // throughput target, 0 = not measured
 };
@@ -166,6 +167,12 @@ class Bench {
   unsigned gc_error_tag_ = 0;
   bool gc_err_pulse_due_ = false;
   unsigned gc_err_pulse_tag_ = 0;
+  // Error log stand-in: it reports each GC error settled a few cycles after
+  // its pulse, and the ERROR answer may follow only that report
+  bool log_pending_ = false;
+  uint64_t log_cycle_ = 0;
+  bool log_reported_ = false;
+  int gc_discarded_ = 0;
   int gc_landed_ = 0;
   int gc_dropped_ = 0;
   int gc_refused_ = 0;
@@ -282,6 +289,8 @@ void Bench::ResetModels() {
   gc_errors_.clear();
   gc_error_offered_ = false;
   gc_err_pulse_due_ = false;
+  log_pending_ = false;
+  log_reported_ = false;
 }
 
 void Bench::CreateRecord() {
@@ -500,7 +509,8 @@ void Bench::DriveInputs() {
   d.cr_apply_pause = (opt_.pause_at >= 0 && applied_ >= opt_.pause_at && pause_cycles_ < 400);
 
   // Power fail, with APPLY_PAUSE set as well to show that it is overridden
-  if (!frozen_ && !in_reset_ && opt_.freeze_at >= 0 && applied_ >= opt_.freeze_at) {
+  if (!frozen_ && !in_reset_ && opt_.freeze_at >= 0 && applied_ >= opt_.freeze_at &&
+      (!opt_.freeze_in_log_wait || (log_pending_ && cycle_ < log_cycle_))) {
     frozen_ = true;
     freeze_cycle_ = cycle_;
     created_at_freeze_ = created_;
@@ -517,6 +527,7 @@ void Bench::DriveInputs() {
   }
   d.cs_gc_err_valid = gc_error_offered_;
   d.cs_gc_err_tag = gc_error_offered_ ? gc_error_tag_ : Draw(256);
+  d.cr_gc_logged = !in_reset_ && log_pending_ && cycle_ >= log_cycle_;
 
   if (in_reset_) return;
 
@@ -633,8 +644,28 @@ void Bench::SampleBeforeEdge() {
   if (gc_err_pulse_due_) {
     gc_err_pulse_due_ = false;
     if (!d.ap_err_gc || d.ap_err_gc_tag != gc_err_pulse_tag_) Fail("GC error pulse missing", gc_err_pulse_tag_);
+    log_pending_ = true;
+    log_cycle_ = cycle_ + Draw(8);
   } else if (d.ap_err_gc) {
     Fail("GC error pulse without a refused request");
+  }
+
+  // An ERROR answer follows the log report, and one still waiting at the freeze is discarded
+  if (rsp_new && d.ap_gc_rsp_result == kGcError) {
+    if (!log_reported_) Fail("GC error answered before the error log settled it", d.ap_gc_rsp_tag);
+    log_reported_ = false;
+  } else if (log_reported_) {
+    Fail("GC error answer missing after the error log settled it");
+    log_reported_ = false;
+  }
+  if (d.cr_gc_logged) {
+    log_pending_ = false;
+    if (d.pw_freeze) {
+      if (!gc_errors_.empty()) gc_errors_.pop_back();
+      ++gc_discarded_;
+    } else {
+      log_reported_ = true;
+    }
   }
   if (d.cs_gc_err_valid && d.ap_cs_gc_err_ready) {
     gc_errors_.push_back(gc_error_tag_);
@@ -889,7 +920,7 @@ int Bench::Run() {
     if (frozen_ && created_ >= target && records_.empty()) break;
     if (write_error_sent_ && b_due_.empty() && r_beats_.empty() && cycle_ > last_b_due_ + 2000) break;
     if (read_error_sent_ && b_due_.empty() && r_beats_.empty() && cycle_ > read_error_cycle_ + 2000) break;
-    if (applied_ >= opt_.records && records_.empty() && !gc_error_offered_) break;
+    if (applied_ >= opt_.records && records_.empty() && !gc_error_offered_ && !log_pending_ && !log_reported_) break;
   }
 
   // Final DRAM image against the reference
@@ -930,9 +961,10 @@ int Bench::Run() {
     Fail("GC test did not both land and drop");
   }
   if (opt_.gc_error_percent > 0 && gc_refused_ == 0) Fail("no refused GC request was answered");
+  if (opt_.freeze_in_log_wait && gc_discarded_ == 0) Fail("no ERROR answer was waiting at the freeze");
   if (opt_.gc_percent > 0) {
-    std::printf("  %s: %d GC landed, %d dropped, %d refused\n", opt_.name.c_str(), gc_landed_, gc_dropped_,
-                gc_refused_);
+    std::printf("  %s: %d GC landed, %d dropped, %d refused, %d refused answers discarded at the freeze\n",
+                opt_.name.c_str(), gc_landed_, gc_dropped_, gc_refused_, gc_discarded_);
   }
 
   std::printf("  %s: %d records, %llu cycles, %llu forwarded MUs, %llu re-reads\n",
@@ -1072,6 +1104,13 @@ int main(int argc, char** argv) {
   quiesce_gc.freeze_at = 70;
   quiesce_gc.freeze_extra = 16;
   tests.push_back(quiesce_gc);
+
+  Options quiesce_log_wait = quiesce_gc;
+  quiesce_log_wait.name = "quiesce_log_wait";
+  quiesce_log_wait.seed = 29;
+  quiesce_log_wait.gc_error_percent = 10;
+  quiesce_log_wait.freeze_in_log_wait = true;
+  tests.push_back(quiesce_log_wait);
 
   Options gc_read_error = base;
   gc_read_error.name = "gc_read_error";

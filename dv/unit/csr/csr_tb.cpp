@@ -129,6 +129,8 @@ class Bench {
     check_pulses();
     report_.note("error log");
     check_error_log();
+    report_.note("GC errors settled before their answer");
+    check_gc_settle();
     report_.note("interrupts");
     check_interrupts();
     report_.note("replay status, stop point and replay done interrupt");
@@ -142,7 +144,9 @@ class Bench {
     for (int i = 0; i < 37; i++) tick();
     reset();
     check_reset_values();
-    report_.note("%llu APB transfers checked", (unsigned long long)transfers_);
+    if (gc_unsettled_ != 0) report_.fail("%d GC errors never reported settled", gc_unsettled_);
+    report_.note("%d GC errors reported settled, %llu APB transfers checked", gc_settled_,
+                 (unsigned long long)transfers_);
     return report_.failed() ? 1 : 0;
   }
 
@@ -173,6 +177,8 @@ class Bench {
   uint32_t stop_reason_ = 0;
   uint32_t stop_off_ = 0;
   uint64_t stop_seq_ = 0;
+  int gc_unsettled_ = 0;
+  int gc_settled_ = 0;
 
   bool chance(int percent) { return int(rng_() % 100) < percent; }
 
@@ -212,6 +218,7 @@ class Bench {
     stop_reason_ = 0;
     stop_off_ = 0;
     stop_seq_ = 0;
+    gc_unsettled_ = 0;
   }
 
   void quiet_inputs() {
@@ -235,6 +242,7 @@ class Bench {
     dut_->jw_rel_hold = 0;
     dut_->ap_idle = 0;
     dut_->jw_idle = 0;
+    dut_->cs_reserve_ok = 1;
     dut_->quiesce_done = 0;
     dut_->pw_taken = 0;
     dut_->ap_paused = 0;
@@ -292,6 +300,7 @@ class Bench {
       stop_off_ = e.stop_off;
     }
     dut_->ap_err_gc = e.gc_error;
+    if (e.gc_error) gc_unsettled_++;
     dut_->ap_err_gc_tag = e.gc_error ? e.gc_tag : uint32_t(rng_() & 0xFF);
     if (e.invalid) {
       counter_[kInvalid]++;
@@ -324,6 +333,75 @@ class Bench {
     context_->timeInc(1);
     dut_->eval();
     report_.cycle++;
+
+    // Every GC error is reported settled once, written or dropped
+    if (dut_->cr_gc_logged) {
+      if (gc_unsettled_ == 0) report_.fail("cr_gc_logged without a GC error");
+      else gc_unsettled_--;
+      gc_settled_++;
+    }
+  }
+
+  // Run until the GC error is reported settled, at most a given number of cycles
+  bool wait_gc_settled(int cycles) {
+    for (int k = 0; k < cycles; k++) {
+      tick();
+      if (dut_->cr_gc_logged) return true;
+    }
+    report_.fail("GC error not reported settled within %d cycles", cycles);
+    return false;
+  }
+
+  void check_gc_settle() {
+    pop_and_compare(int(log_.size()));
+
+    // A lone GC error is readable in the cycle after its report
+    for (int round = 0; round < 4; round++) {
+      Errors e;
+      e.gc_error = true;
+      e.gc_tag = uint32_t(rng_() & 0xFF);
+      errors_next_ = e;
+      tick();
+      if (wait_gc_settled(4)) pop_and_compare(1);
+    }
+
+    // Behind every other code of its cycle and behind an earlier busy cycle
+    for (int round = 0; round < 4; round++) {
+      Errors e;
+      e.invalid = e.prog_tag = e.double_free = e.read_error = e.replay_stop = true;
+      e.invalid_tag = uint32_t(rng_() & 0xFFFF);
+      e.prog_tag_value = uint32_t(rng_() & 0x7FF);
+      e.row = uint32_t(rng_() & 0x1FF);
+      e.read_tag = uint32_t(rng_() & 0xFFFF);
+      e.stop_reason = 1 + uint32_t(rng_() % 7);
+      e.stop_off = uint32_t(rng_() & BZA_RING_OFF_MASK);
+      errors_next_ = e;
+      if (round & 1) tick();
+      e.gc_error = true;
+      e.gc_tag = uint32_t(rng_() & 0xFF);
+      errors_next_ = e;
+      tick();
+      if (wait_gc_settled(16)) pop_and_compare(int(log_.size()));
+    }
+
+    // A GC error that finds the log full is dropped and still reported
+    while (log_.size() < BZA_ERRLOG_DEPTH) {
+      Errors e;
+      e.prog_tag = true;
+      e.prog_tag_value = uint32_t(rng_() & 0x7FF);
+      errors_next_ = e;
+      tick();
+    }
+    for (int k = 0; k < 4; k++) tick();
+    Errors e;
+    e.gc_error = true;
+    e.gc_tag = uint32_t(rng_() & 0xFF);
+    errors_next_ = e;
+    tick();
+    if (wait_gc_settled(4)) pop_and_compare(1);
+    write(BZA_REG_ERRLOG_POP, BZA_ERRLOG_POP_CLEAR_OVERFLOW_MASK, 0x1);
+    overflow_ = false;
+    pop_and_compare(int(log_.size()));
   }
 
   void log_entry(uint32_t code, uint32_t tag, uint32_t detail) {
