@@ -655,7 +655,10 @@ The error log is a FIFO of 16 entries. Software reads the oldest entry in
 ERRLOG_HEAD0 and ERRLOG_HEAD1 and removes it with ERRLOG_POP. Each new entry
 sets IRQ bit 1. When the log is full a new entry is dropped, and
 ERRLOG_STATUS.OVERFLOW and IRQ bit 2 are set. Errors of one cycle are logged
-in increasing code order.
+in increasing code order. An entry is visible in ERRLOG_STATUS at most 16
+cycles after its cause, and the ERROR answer of a malformed GC request is
+posted only once its GC_ERROR entry is in the log (or was dropped because the
+log was full).
 
 ====  ===================  ==========================================
 Code  Name                 Tag and detail

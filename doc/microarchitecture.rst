@@ -233,7 +233,9 @@ source. A landed remap enters the forwarding history. After the write
 response the source is released (GC_SOURCE), or after the read the
 destination is released (GC_DROPPED), and the answer leaves on
 ``ap_gc_rsp_*`` in record order. Error answers from the commit sequencer are
-merged into the same port between records.
+merged into the same port between records. An error answer waits for
+``cr_gc_logged``, which the CSR block pulses once per ``ap_err_gc``, the cycle
+after the GC_ERROR entry is written to the log or dropped.
 
 While ``pw_freeze`` is high the engine ignores APPLY_PAUSE, writes COMMIT
 records without forwarding or re-reads, and posts no release or GC answer.

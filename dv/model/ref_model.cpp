@@ -247,7 +247,16 @@ void RefModel::on_cpl(const CplBeat& beat, uint64_t cycle) {
       if (!command->committed)
         report_.fail("write tag 0x%04x completed OK before its COMMIT record is durable", beat.tag);
     } else if (beat.status == kCplProgramFail) {
-      if (!command->aborting || !command->rollback_durable)
+      // A command whose every PPA failed has nothing to roll back, so its
+      // rollback record has no lane; all its PPAs are then retired already.
+      bool all_retired = !command->all_ppas.empty();
+      for (uint32_t ppa : command->all_ppas) {
+        auto entry = ledger_.find(ppa);
+        if (entry == ledger_.end() || (entry->second.state != PpaState::kReleasePending &&
+                                       entry->second.state != PpaState::kReleased))
+          all_retired = false;
+      }
+      if (!command->aborting || !(command->rollback_durable || all_retired))
         report_.fail("write tag 0x%04x completed PROGRAM_FAIL (aborting=%d, rollback durable=%d)", beat.tag,
                      command->aborting, command->rollback_durable);
     } else {

@@ -675,6 +675,8 @@ void test_errlog_same_cycle(Env& env) {
         env.step();
       }
       if (!env.drain(2000)) return;
+      // The specification gives an error 16 cycles to reach the log
+      env.run(16);
       std::vector<ErrlogEntry> log = env.read_errlog();
       bool seen[3] = {false, false, false};
       for (const ErrlogEntry& entry : log) {
