@@ -4,10 +4,10 @@ Design review
 The architecture was reviewed before design work started, by reviewers who
 had only the requirements and the plan. They worked concrete cases through
 it and reported faults they could show. A second review of the plan later
-added the cases R-1 to R-6. Each row gives the failing case, its severity, the
+added the cases R-1 to R-6, and the protocol models found R-7 and R-8. Each row gives the failing case, its severity, the
 fix now in the design or the reason for none, and the test or run that covers
 it. A test named here is a top-level test of ``dv/tb`` unless another folder is
-given. A row whose feature is not built yet says so.
+given.
 
 .. list-table::
    :header-rows: 1
@@ -62,14 +62,15 @@ given. A row whose feature is not built yet says so.
      - hang or data corruption
      - The reserve is computed from the localparams (517 beats at full size)
        and asserted in the commit sequencer.
-     - ``ring_full``; commit-sequencer checker
+     - ``ring_full``, ``power_reserve_full``; commit-sequencer checker
    * - DR-7
      - The summary copied journaled retire entries and aborting slots again
        and missed the destinations of accepted GC requests.
      - data corruption
      - Entries are marked journaled when their record is sequenced. The
        summary takes only unjournaled ones and the GC destinations.
-     - not built yet (power loss, failure and GC features)
+     - ``power_reserve_full``, ``power_replay_records``,
+       ``power_cut_campaign``; journal unit test (summary phases)
    * - DR-8
      - An abort released PPAs whose programs were still outstanding, and a
        reused tag could pass a new command's program.
@@ -83,14 +84,15 @@ given. A row whose feature is not built yet says so.
      - target missed
      - A forwarding history of the last eight applies supplies stale old
        PPAs. Quiesce applies plain writes.
-     - ``target_same_range``, ``target_32``
+     - ``target_same_range``, ``target_32``, ``power_quiesce_bound``,
+       ``power_apply_pause``
    * - DR-10
      - A head taken from the durable tail skipped unapplied records, and a
        table copy taken during applies held a record after the head.
      - data corruption
      - The applied pointer advances in order at each write response, and
        APPLY_PAUSE holds applies at a record boundary.
-     - ``checkpoint_pointer``
+     - ``checkpoint_pointer``, ``power_cut_campaign``
    * - DR-11
      - With 64 slots at one command per 64 cycles, a slot may live only 4,096
        cycles.
@@ -113,8 +115,8 @@ given. A row whose feature is not built yet says so.
      - The release port carries the record's sequence number, and the
        consumer must not erase or re-grant a released PPA until the
        checkpointed head has passed that record.
-     - specification (Release output); the replay test with PPA reuse is not
-       built yet
+     - specification (Release output); no test reuses a released PPA yet,
+       which the known-issues list records
    * - R-2
      - A record torn at a cut is followed by a complete record of the same
        lap. After a later replay writes a shorter record and power fails
@@ -122,7 +124,7 @@ given. A row whose feature is not built yet says so.
      - data corruption
      - Replay overwrites the ring from the stop point to the head with zero
        beats before it reports completion.
-     - not built yet (replay feature)
+     - ``power_torn_r2``; replay unit test
    * - R-3
      - Full-table checkpoints cannot keep pace with the 256 KiB ring at the
        32-entry rate.
@@ -130,7 +132,8 @@ given. A row whose feature is not built yet says so.
      - Checkpoints are incremental: firmware applies the records between the
        old head and the applied pointer to its copy and moves the head while
        applies continue. APPLY_PAUSE remains for full copies.
-     - specification (Checkpoints); ``checkpoint_pointer``
+     - specification (Checkpoints); the campaign's firmware model takes
+       incremental checkpoints (``power_cut_campaign``)
    * - R-4
      - A record after one that got a write error was acknowledged, and replay
        later stopped before it.
@@ -143,11 +146,24 @@ given. A row whose feature is not built yet says so.
        quiesce_done never rose.
      - hang
      - A taken power failure overrides APPLY_PAUSE.
-     - not built yet (power-loss feature)
+     - ``power_apply_pause``
    * - R-6
      - After a power failure with the ring at the reserve, intake reopened
        before the head moved, so the next summary had no room.
      - hang or data corruption
      - Intake stays closed until the head leaves room for the full summary
        reserve.
-     - not built yet (replay feature)
+     - ``power_reserve_full``
+   * - R-7
+     - A GC source PPA released by an overwrite is granted again and mapped to
+       the same LPN before the GC record applies, so the stale remap lands.
+     - data corruption outside the block
+     - No design change. The GC port's contract forbids granting a GC source
+       PPA again until its request is answered.
+     - specification (GC port); message-level protocol model
+   * - R-8
+     - An aborted slot is freed while its prefetch lock is held, and the late
+       unlock marks the slot's next user as prefetched.
+     - data corruption
+     - The rollback of an aborted slot waits for its prefetch to complete.
+     - ``fail_abort_outstanding``; message-level protocol model
