@@ -166,4 +166,5 @@ given.
        unlock marks the slot's next user as prefetched.
      - data corruption
      - The rollback of an aborted slot waits for its prefetch to complete.
-     - ``fail_abort_outstanding``; message-level protocol model
+     - message-level protocol model; ``fail_abort_outstanding`` aborts with
+       programs outstanding but does not hold the prefetch back
