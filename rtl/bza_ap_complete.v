@@ -267,8 +267,8 @@ module bza_ap_complete (
 
   // Datapath captures
   always @(posedge clk) begin
-    if (start) begin
-      next_seq <= cq_seq + 1'b1;
+    if (start || ((state == CP_UNLOCK) && cp_unlock_ready)) begin
+      next_seq <= start ? cq_seq : next_seq + 1'b1;
     end
     if ((state == CP_RUN) && (release_phase == RL_LOAD)) begin
       scan_ppas <= cp_old_rd_data;

@@ -223,6 +223,7 @@ module bza_ap_issue (
 
   // Stream position and sticky read error
   reg [BZA_GROUP_W-1:0] group;
+  reg [BZA_ROW_W-1:0] group_row;
   reg read_error;
   reg [FWD_W-1:0] fwd_pending;
 
@@ -276,7 +277,6 @@ module bza_ap_issue (
   wire [W_CNT_W:0] w_committed = {1'b0, w_count} + {{W_CNT_W{1'b0}}, s1_valid};
   wire stream_credit = (w_committed < W_DEPTH[W_CNT_W:0]);
   assign ap_sm_new_rd_valid = (state == IS_STREAM) && stream_credit;
-  assign ap_sm_new_rd_row   = cur_rows[group*BZA_ROW_W+:BZA_ROW_W];
   wire stream_fire = ap_sm_new_rd_valid && sm_ap_new_rd_ready;
   assign ap_sm_old_rd_valid = stream_fire;
   assign ap_sm_old_rd_row = ap_sm_new_rd_row;
@@ -435,6 +435,21 @@ module bza_ap_issue (
       from_reread <= plan_mask & ~hs_hit;
     end
   end
+
+  // Hold the row of the current group
+  // The row leaves from a flop because it selects among 512 rows of entry
+  // states in the shadow map. The stream always starts at the first group.
+  wire [BZA_GROUP_W-1:0] group_after = group + 1'b1;
+
+  always @(posedge clk) begin
+    if (state != IS_STREAM) begin
+      group_row <= cur_rows[first_group*BZA_ROW_W+:BZA_ROW_W];
+    end else if (stream_fire) begin
+      group_row <= cur_rows[group_after*BZA_ROW_W+:BZA_ROW_W];
+    end
+  end
+
+  assign ap_sm_new_rd_row = group_row;
 
   // Forwarding counter pulses
   // The counter port takes one MU a cycle, so a new apply waits while 64 or

@@ -158,8 +158,12 @@ module bza_prog_tracker (
   wire [BZA_ROWLIST_W-1:0] job_rows = job_data[BZA_ROWLIST_W-1:0];
 
   // Walk the mapping units of the head job
+  // The first MU takes its offset from the queue and later ones from a
+  // register, which keeps an adder off the path into the entry states.
   reg [BZA_COUNT_W-1:0] job_index;
-  wire [BZA_MU_OFF_W-1:0] job_offset = job_lpn[BZA_MU_OFF_W-1:0] + job_index[BZA_MU_OFF_W-1:0];
+  reg [BZA_MU_OFF_W-1:0] next_offset;
+  wire job_first = (job_index == {BZA_COUNT_W{1'b0}});
+  wire [BZA_MU_OFF_W-1:0] job_offset = job_first ? job_lpn[BZA_MU_OFF_W-1:0] : next_offset;
   wire [BZA_GROUP_W-1:0] job_group = job_offset[BZA_MU_OFF_W-1:2];
   wire [BZA_ROW_W-1:0] job_row = job_rows[BZA_ROW_W*job_group+:BZA_ROW_W];
   wire job_last = (job_index == job_total - 1'b1);
@@ -219,11 +223,13 @@ module bza_prog_tracker (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      job_index <= {BZA_COUNT_W{1'b0}};
+      job_index   <= {BZA_COUNT_W{1'b0}};
+      next_offset <= {BZA_MU_OFF_W{1'b0}};
     end else if (job_pop) begin
       job_index <= {BZA_COUNT_W{1'b0}};
     end else if (job_fire) begin
-      job_index <= job_index + 1'b1;
+      job_index   <= job_index + 1'b1;
+      next_offset <= job_offset + 1'b1;
     end
   end
 

@@ -143,18 +143,25 @@ module bza_shadow_map (
   // a programming entry and a new PPA a free or failed one, so the writers
   // never target one entry together. The priority below is only a tiebreak.
   reg [2*ENTRIES-1:0] state_q;
-  wire [BZA_PTAG_W-1:0] new_wr_tag = {pt_sm_new_wr_row, pt_sm_new_wr_lane};
-  wire [1:0] cpl_state = pt_sm_cpl_pass ? BZA_ENT_PROGRAMMED : BZA_ENT_FAILED;
+  reg clear_a_valid_q;
+  reg clear_b_valid_q;
+  reg [BZA_ROW_W-1:0] clear_a_row_q;
+  reg [BZA_ROW_W-1:0] clear_b_row_q;
+  reg cpl_valid_q;
+  reg [BZA_PTAG_W-1:0] cpl_tag_q;
+  reg [1:0] cpl_state_q;
+  reg new_valid_q;
+  reg [BZA_PTAG_W-1:0] new_tag_q;
 
   genvar entry;
   generate
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_entry
       localparam [BZA_PTAG_W-1:0] TAG = entry[BZA_PTAG_W-1:0];
       localparam [BZA_ROW_W-1:0] ROW = TAG[BZA_PTAG_W-1:2];
-      wire clear_hit = (clear_a_valid && (clear_a_row == ROW)) ||
-          (clear_b_valid && (clear_b_row == ROW));
-      wire cpl_hit = pt_sm_cpl_valid && (pt_sm_cpl_tag == TAG);
-      wire new_hit = pt_sm_new_wr_valid && (new_wr_tag == TAG);
+      wire clear_hit = (clear_a_valid_q && (clear_a_row_q == ROW)) ||
+          (clear_b_valid_q && (clear_b_row_q == ROW));
+      wire cpl_hit = cpl_valid_q && (cpl_tag_q == TAG);
+      wire new_hit = new_valid_q && (new_tag_q == TAG);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -162,7 +169,7 @@ module bza_shadow_map (
         end else if (clear_hit) begin
           state_q[2*entry+:2] <= BZA_ENT_FREE;
         end else if (cpl_hit) begin
-          state_q[2*entry+:2] <= cpl_state;
+          state_q[2*entry+:2] <= cpl_state_q;
         end else if (new_hit) begin
           state_q[2*entry+:2] <= BZA_ENT_PROGRAMMING;
         end
@@ -170,19 +177,78 @@ module bza_shadow_map (
     end
   endgenerate
 
+  // Register the state writes
+  // The tracker's tags arrive late in the cycle, so every write is decoded
+  // into the entries one cycle later. Reads apply the registered writes on
+  // top of state_q, which keeps the port timing.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_a_valid_q <= 1'b0;
+      clear_b_valid_q <= 1'b0;
+      cpl_valid_q <= 1'b0;
+      new_valid_q <= 1'b0;
+    end else begin
+      clear_a_valid_q <= clear_a_valid;
+      clear_b_valid_q <= clear_b_valid;
+      cpl_valid_q <= pt_sm_cpl_valid;
+      new_valid_q <= pt_sm_new_wr_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    clear_a_row_q <= clear_a_row;
+    clear_b_row_q <= clear_b_row;
+    cpl_tag_q <= pt_sm_cpl_tag;
+    cpl_state_q <= pt_sm_cpl_pass ? BZA_ENT_PROGRAMMED : BZA_ENT_FAILED;
+    new_tag_q <= {pt_sm_new_wr_row, pt_sm_new_wr_lane};
+  end
+
+  // Check one entry against the registered writes
+  // A read registers the held state and the write result apart and merges
+  // them after the register, so the 512-way and 2,048-way selects gain no
+  // logic.
+  function write_hit;
+    input [BZA_PTAG_W-1:0] tag;
+    begin
+      write_hit = (clear_a_valid_q && (clear_a_row_q == tag[BZA_PTAG_W-1:2])) ||
+          (clear_b_valid_q && (clear_b_row_q == tag[BZA_PTAG_W-1:2])) ||
+          (cpl_valid_q && (cpl_tag_q == tag)) || (new_valid_q && (new_tag_q == tag));
+    end
+  endfunction
+
+  function [1:0] write_state;
+    input [BZA_PTAG_W-1:0] tag;
+    begin
+      if ((clear_a_valid_q && (clear_a_row_q == tag[BZA_PTAG_W-1:2])) ||
+          (clear_b_valid_q && (clear_b_row_q == tag[BZA_PTAG_W-1:2]))) begin
+        write_state = BZA_ENT_FREE;
+      end else if (cpl_valid_q && (cpl_tag_q == tag)) begin
+        write_state = cpl_state_q;
+      end else begin
+        write_state = BZA_ENT_PROGRAMMING;
+      end
+    end
+  endfunction
+
   // Look up one entry for the tracker
   reg [1:0] lookup_q;
+  reg lookup_hit_q;
+  reg [1:0] lookup_write_q;
   wire lookup_in_range = ({1'b0, pt_sm_lookup_tag} < ENTRIES_V);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lookup_q <= BZA_ENT_FREE;
+      lookup_hit_q <= 1'b0;
+      lookup_write_q <= BZA_ENT_FREE;
     end else if (pt_sm_lookup_valid) begin
       lookup_q <= lookup_in_range ? state_q[2*pt_sm_lookup_tag+:2] : BZA_ENT_FREE;
+      lookup_hit_q <= lookup_in_range && write_hit(pt_sm_lookup_tag);
+      lookup_write_q <= write_state(pt_sm_lookup_tag);
     end
   end
 
-  assign sm_pt_lookup_state = lookup_q;
+  assign sm_pt_lookup_state = lookup_hit_q ? lookup_write_q : lookup_q;
 
   // Arbitrate the new-PPA read port
   reg prefer_ap;
@@ -200,26 +266,50 @@ module bza_shadow_map (
     end
   end
 
+  // Split the row select over two cycles
+  // The requested row arrives late, so only its upper bits select a block of
+  // rows before the register. The lower bits pick the row out of the block
+  // after it, where the read data has time to spare.
+  localparam integer SPLIT_W = (ROWS % 8 == 0) ? 3 : (ROWS % 4 == 0) ? 2 : (ROWS % 2 == 0) ? 1 : 0;
+  localparam integer BLOCK_BITS = 2 * BZA_LANES * (1 << SPLIT_W);
+  localparam [BZA_ROW_W-1:0] BLOCK_MASK = (1 << SPLIT_W) - 1;
+
   // Sample which lanes hold a live PPA
   // A lane reads as unmapped unless its entry is programming or programmed.
   // Unissued lanes keep whatever a former owner left, and a failed lane still
   // holds a PPA that is already in the retire queue.
-  reg [BZA_LANES-1:0] new_live_q;
-  reg [2*BZA_LANES-1:0] new_state_q;
+  reg [BLOCK_BITS-1:0] new_block_q;
+  reg [BZA_ROW_W-1:0] new_row_q;
+  reg [BZA_LANES-1:0] new_hit_q;
+  reg [2*BZA_LANES-1:0] new_write_q;
+  reg [2*BZA_LANES-1:0] new_state_now;
+  reg [BZA_LANES-1:0] new_live;
   reg jw_new_data_q;
   reg ap_new_data_q;
   wire new_rd_in_range = ({1'b0, new_rd_row} < ROWS_V);
-  wire [2*BZA_LANES-1:0] new_rd_states = new_rd_in_range ?
-      state_q[2*BZA_LANES*new_rd_row+:2*BZA_LANES] : {BZA_LANES{BZA_ENT_FREE}};
+  wire [BZA_ROW_W-1:0] new_rd_block = new_rd_row >> SPLIT_W;
+  wire [BLOCK_BITS-1:0] new_rd_states = new_rd_in_range ?
+      state_q[BLOCK_BITS*new_rd_block+:BLOCK_BITS] : {(BLOCK_BITS / 2) {BZA_ENT_FREE}};
+  wire [BZA_ROW_W-1:0] new_row_in_block = new_row_q & BLOCK_MASK;
+  wire [2*BZA_LANES-1:0] new_held = new_block_q[2*BZA_LANES*new_row_in_block+:2*BZA_LANES];
 
   integer lane;
   always @(posedge clk) begin
     if (jw_new_take || ap_new_take) begin
-      new_state_q <= new_rd_states;
+      new_block_q <= new_rd_states;
+      new_row_q   <= new_rd_row;
       for (lane = 0; lane < BZA_LANES; lane = lane + 1) begin
-        new_live_q[lane] <= (new_rd_states[2*lane+:2] == BZA_ENT_PROGRAMMING) ||
-            (new_rd_states[2*lane+:2] == BZA_ENT_PROGRAMMED);
+        new_hit_q[lane] <= new_rd_in_range && write_hit({new_rd_row, lane[1:0]});
+        new_write_q[2*lane+:2] <= write_state({new_rd_row, lane[1:0]});
       end
+    end
+  end
+
+  always @(*) begin
+    for (lane = 0; lane < BZA_LANES; lane = lane + 1) begin
+      new_state_now[2*lane+:2] = new_hit_q[lane] ? new_write_q[2*lane+:2] : new_held[2*lane+:2];
+      new_live[lane] = (new_state_now[2*lane+:2] == BZA_ENT_PROGRAMMING) ||
+          (new_state_now[2*lane+:2] == BZA_ENT_PROGRAMMED);
     end
   end
 
@@ -254,7 +344,7 @@ module bza_shadow_map (
 
   always @(*) begin
     for (lane = 0; lane < BZA_LANES; lane = lane + 1) begin
-      new_rd_masked[BZA_PPA_W*lane+:BZA_PPA_W] = new_live_q[lane] ?
+      new_rd_masked[BZA_PPA_W*lane+:BZA_PPA_W] = new_live[lane] ?
           new_rd_raw[BZA_PPA_W*lane+:BZA_PPA_W] : BZA_PPA_NONE;
     end
   end
@@ -262,7 +352,7 @@ module bza_shadow_map (
   assign sm_jw_new_rd_data_valid = jw_new_data_q;
   assign sm_ap_new_rd_data_valid = ap_new_data_q;
   assign sm_jw_new_rd_data = new_rd_masked;
-  assign sm_jw_new_rd_state = new_state_q;
+  assign sm_jw_new_rd_state = new_state_now;
   assign sm_ap_new_rd_data = new_rd_masked;
 
   // Old-PPA array

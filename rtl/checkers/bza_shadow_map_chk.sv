@@ -19,7 +19,16 @@ module bza_shadow_map_chk (
     pt_sm_new_wr_lane,
     pt_sm_cpl_valid,
     pt_sm_cpl_tag,
-    state_q
+    state_q,
+    clear_a_valid_q,
+    clear_a_row_q,
+    clear_b_valid_q,
+    clear_b_row_q,
+    cpl_valid_q,
+    cpl_tag_q,
+    cpl_state_q,
+    new_valid_q,
+    new_tag_q
 );
 
   `include "bza_params.vh"
@@ -46,11 +55,26 @@ module bza_shadow_map_chk (
   input logic pt_sm_cpl_valid;
   input logic [BZA_PTAG_W-1:0] pt_sm_cpl_tag;
   input logic [2*BZA_LANES*ROWS-1:0] state_q;
+  input logic clear_a_valid_q;
+  input logic [BZA_ROW_W-1:0] clear_a_row_q;
+  input logic clear_b_valid_q;
+  input logic [BZA_ROW_W-1:0] clear_b_row_q;
+  input logic cpl_valid_q;
+  input logic [BZA_PTAG_W-1:0] cpl_tag_q;
+  input logic [1:0] cpl_state_q;
+  input logic new_valid_q;
+  input logic [BZA_PTAG_W-1:0] new_tag_q;
 
   // The disable conditions sample rst_n on the clock
   /* verilator lint_off SYNCASYNCNET */
 
+  // Apply the state writes still in the register stage
   function automatic logic [1:0] entry_state(input logic [BZA_PTAG_W-1:0] tag);
+    if ((clear_a_valid_q && clear_a_row_q == tag[BZA_PTAG_W-1:2]) ||
+        (clear_b_valid_q && clear_b_row_q == tag[BZA_PTAG_W-1:2]))
+      return BZA_ENT_FREE;
+    if (cpl_valid_q && cpl_tag_q == tag) return cpl_state_q;
+    if (new_valid_q && new_tag_q == tag) return BZA_ENT_PROGRAMMING;
     return state_q[2*tag+:2];
   endfunction
 
@@ -133,5 +157,14 @@ bind bza_shadow_map bza_shadow_map_chk #(
     .pt_sm_new_wr_lane(pt_sm_new_wr_lane),
     .pt_sm_cpl_valid(pt_sm_cpl_valid),
     .pt_sm_cpl_tag(pt_sm_cpl_tag),
-    .state_q(state_q)
+    .state_q(state_q),
+    .clear_a_valid_q(clear_a_valid_q),
+    .clear_a_row_q(clear_a_row_q),
+    .clear_b_valid_q(clear_b_valid_q),
+    .clear_b_row_q(clear_b_row_q),
+    .cpl_valid_q(cpl_valid_q),
+    .cpl_tag_q(cpl_tag_q),
+    .cpl_state_q(cpl_state_q),
+    .new_valid_q(new_valid_q),
+    .new_tag_q(new_tag_q)
 );
