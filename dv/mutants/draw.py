@@ -346,7 +346,8 @@ def main():
     parser = argparse.ArgumentParser(description="Draw mutant lines from the RTL")
     parser.add_argument("--root", default=".", help="repository root")
     parser.add_argument("--seed", default="bzura-awc", help="seed of the shuf random source")
-    parser.add_argument("--per-class", type=int, default=15)
+    parser.add_argument("--control", type=int, default=15, help="control lines to draw")
+    parser.add_argument("--data", type=int, default=15, help="data lines to draw")
     parser.add_argument("--first-id", type=int, default=1)
     parser.add_argument("--list", action="store_true", help="print every candidate and stop")
     args = parser.parse_args()
@@ -369,10 +370,11 @@ def main():
 
     picked = []
     with tempfile.TemporaryDirectory() as workdir:
-        for cls in ("control", "data"):
+        for cls, count in (("control", args.control), ("data", args.data)):
             keys = [key for key, row in table.items() if row[0] == cls]
-            print(f"draw: {len(keys)} {cls} lines, drawing {args.per_class}", file=sys.stderr)
-            picked += shuffle(keys, args.per_class, f"{args.seed}:{cls}", workdir)
+            print(f"draw: {len(keys)} {cls} lines, drawing {count}", file=sys.stderr)
+            if count > 0:
+                picked += shuffle(keys, count, f"{args.seed}:{cls}", workdir)
 
     for offset, key in enumerate(picked):
         path, number = key.split(":")

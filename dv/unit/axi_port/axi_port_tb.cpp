@@ -18,7 +18,7 @@
 namespace {
 
 constexpr int kReaders = 3;
-constexpr int kWriters = 2;
+constexpr int kWriters = 3;
 constexpr uint32_t kOkay = 0;
 constexpr uint32_t kSlvErr = 2;
 
@@ -257,8 +257,12 @@ class Bench {
     dut_->ap_aw_valid = writers_[1].aw_valid;
     dut_->ap_aw_addr = writers_[1].aw.addr;
     dut_->ap_aw_len = writers_[1].aw.len;
+    dut_->rp_aw_valid = writers_[2].aw_valid;
+    dut_->rp_aw_addr = writers_[2].aw.addr;
+    dut_->rp_aw_len = writers_[2].aw.len;
     set_w(0);
     set_w(1);
+    set_w(2);
 
     // Slave channels
     arready_ = chance(75);
@@ -318,12 +322,19 @@ class Bench {
         for (int k = 0; k < 4; k++) dut_->jw_w_data[k] = b->data[w.w_beat][k];
         dut_->jw_w_last = (w.w_beat == b->len);
       }
-    } else {
+    } else if (i == 1) {
       dut_->ap_w_valid = valid;
       if (b) {
         for (int k = 0; k < 4; k++) dut_->ap_w_data[k] = b->data[w.w_beat][k];
         dut_->ap_w_strb = b->strb[w.w_beat];
         dut_->ap_w_last = (w.w_beat == b->len);
+      }
+    } else {
+      dut_->rp_w_valid = valid;
+      if (b) {
+        for (int k = 0; k < 4; k++) dut_->rp_w_data[k] = b->data[w.w_beat][k];
+        dut_->rp_w_strb = b->strb[w.w_beat];
+        dut_->rp_w_last = (w.w_beat == b->len);
       }
     }
   }
@@ -392,9 +403,9 @@ class Bench {
     if (r_count > 1) report_.fail("R beat routed to %d requesters", r_count);
 
     // Requester side AW and W
-    uint8_t aw_ready[kWriters] = {dut_->ax_jw_aw_ready, dut_->ax_ap_aw_ready};
-    uint8_t w_ready[kWriters] = {dut_->ax_jw_w_ready, dut_->ax_ap_w_ready};
-    uint8_t w_valid[kWriters] = {dut_->jw_w_valid, dut_->ap_w_valid};
+    uint8_t aw_ready[kWriters] = {dut_->ax_jw_aw_ready, dut_->ax_ap_aw_ready, dut_->ax_rp_aw_ready};
+    uint8_t w_ready[kWriters] = {dut_->ax_jw_w_ready, dut_->ax_ap_w_ready, dut_->ax_rp_w_ready};
+    uint8_t w_valid[kWriters] = {dut_->jw_w_valid, dut_->ap_w_valid, dut_->rp_w_valid};
     for (int i = 0; i < kWriters; i++) {
       Writer& w = writers_[i];
       if (w.aw_valid && aw_ready[i]) {
@@ -415,8 +426,8 @@ class Bench {
     }
 
     // Requester side B
-    uint8_t b_valid[kWriters] = {dut_->ax_jw_b_valid, dut_->ax_ap_b_valid};
-    uint8_t b_resp[kWriters] = {dut_->ax_jw_b_resp, dut_->ax_ap_b_resp};
+    uint8_t b_valid[kWriters] = {dut_->ax_jw_b_valid, dut_->ax_ap_b_valid, dut_->ax_rp_b_valid};
+    uint8_t b_resp[kWriters] = {dut_->ax_jw_b_resp, dut_->ax_ap_b_resp, dut_->ax_rp_b_resp};
     for (int i = 0; i < kWriters; i++) {
       if (!b_valid[i]) continue;
       Writer& w = writers_[i];
@@ -469,7 +480,7 @@ class Bench {
     // Slave side AW and W
     if (dut_->axi_awvalid && awready_) {
       int id = dut_->axi_awid;
-      if (id > 1) {
+      if (id >= kWriters) {
         report_.fail("AW with ID %d", id);
       } else {
         if (dut_->axi_awsize != 4 || dut_->axi_awburst != 1 || dut_->axi_awcache != 3 ||

@@ -424,7 +424,7 @@ struct Options {
   int max_latency = 120;
   int64_t power_fail_at = -1;  // cycle after start
   int64_t reset_at = -1;       // cycle after start
-  uint64_t max_cycles = 3000000;
+  uint64_t max_cycles = 400000;
 };
 
 struct RunResult {
@@ -574,7 +574,7 @@ void Bench::Cycle(RunResult& result, bool power_fail) {
     }
   }
   d.ax_rp_w_ready = w_open && Chance(limit);
-  d.ra_rp_rel_ready = Chance(limit);
+  d.ra_rp_rel_ready = d.rp_rel_valid && Chance(limit);
 
   // Return one read beat from any burst that is due
   d.ax_rp_r_valid = 0;
