@@ -1,9 +1,15 @@
+[tasks]
+prove
+cover
+
 [options]
-mode bmc
-depth 12
+prove: mode prove
+cover: mode cover
+cover: depth 12
 
 [engines]
-smtbmc yices
+prove: abc pdr
+cover: smtbmc yices
 
 [script]
 read_slang -I include bza_ram_1r1w.v bza_fifo.v bza_sm_free_list.v bza_shadow_map.v bza_sm_free_formal.sv --top bza_sm_free_formal

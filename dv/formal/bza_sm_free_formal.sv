@@ -155,33 +155,46 @@ module bza_sm_free_formal (
   // Rows handed out and not yet freed
   logic [ROWS-1:0] held;
 
-  // Environment frees only rows it holds, each once
+  wire ap_in_range = ap_row_free_row < BZA_ROW_W'(ROWS);
+  wire jw_in_range = jw_row_free_row < BZA_ROW_W'(ROWS);
+  wire ap_held = ap_in_range && held[ap_row_free_row[0]];
+  wire jw_held = jw_in_range && held[jw_row_free_row[0]];
+  wire pop = in_row_pop && sm_row_avail;
+
+  // Pop only an available row
+  // A free may name any row, held or not, but never the row popped in the same
+  // cycle, because no unit knows that row before the pop.
   always @(*) begin
     if (in_row_pop) assume (sm_row_avail);
-    if (ap_row_free_valid) begin
-      assume (ap_row_free_row < BZA_ROW_W'(ROWS));
-      assume (held[ap_row_free_row[0]]);
-    end
-    if (jw_row_free_valid) begin
-      assume (jw_row_free_row < BZA_ROW_W'(ROWS));
-      assume (held[jw_row_free_row[0]]);
-    end
-    if (ap_row_free_valid && jw_row_free_valid) assume (ap_row_free_row != jw_row_free_row);
+    if (ap_row_free_valid && pop) assume (ap_row_free_row != sm_row_head);
+    if (jw_row_free_valid && pop) assume (jw_row_free_row != sm_row_head);
   end
+
+  // Predict which frees are refused
+  // The second port loses when both name one held row.
+  wire ap_legal = ap_row_free_valid && ap_held;
+  wire jw_legal = jw_row_free_valid && jw_held && !(ap_legal && ap_row_free_row == jw_row_free_row);
+  wire refused = (ap_row_free_valid && !ap_legal) || (jw_row_free_valid && !jw_legal);
+  logic refused_d1;
+  logic refused_d2;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       held <= '0;
+      refused_d1 <= 1'b0;
+      refused_d2 <= 1'b0;
     end else begin
       for (int row = 0; row < ROWS; row++) begin
-        if ((ap_row_free_valid && ap_row_free_row == BZA_ROW_W'(row)) ||
-            (jw_row_free_valid && jw_row_free_row == BZA_ROW_W'(row))) begin
+        if ((ap_legal && ap_row_free_row == BZA_ROW_W'(row)) ||
+            (jw_legal && jw_row_free_row == BZA_ROW_W'(row))) begin
           held[row] <= 1'b0;
         end
       end
-      if (in_row_pop) begin
+      if (pop) begin
         held[sm_row_head[0]] <= 1'b1;
       end
+      refused_d1 <= refused;
+      refused_d2 <= refused_d1;
     end
   end
 
@@ -190,6 +203,32 @@ module bza_sm_free_formal (
     if (rst_n && started && sm_row_avail) begin
       assert (sm_row_head < BZA_ROW_W'(ROWS));
       assert (!held[sm_row_head[0]]);
+    end
+  end
+
+  // Same rule on the free list's own bits, as the bound checker states it
+  always @(*) begin
+    if (rst_n && started) assert (!(pop && u_dut.u_free_list.allocated[sm_row_head[0]]));
+  end
+
+  // Flag every refused free, and only those
+  always @(*) begin
+    if (rst_n && started) assert (sm_err_dfree == refused_d2);
+  end
+
+  // Reuse a freed row and refuse a double free
+  logic reused;
+
+  always @(posedge clk) begin
+    if (!rst_n) reused <= 1'b0;
+    else if (pop && u_dut.u_free_list.fill_count == BZA_ROWCNT_W'(ROWS)) reused <= 1'b1;
+  end
+
+  always @(*) begin
+    if (rst_n && started) begin
+      cover (reused);
+      cover (reused && sm_err_dfree);
+      cover (u_dut.u_free_list.bank_a_valid && u_dut.u_free_list.bank_b_valid);
     end
   end
 

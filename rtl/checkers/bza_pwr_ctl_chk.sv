@@ -9,6 +9,7 @@ module bza_pwr_ctl_chk (
     ap_idle,
     jw_fatal,
     ap_fatal,
+    rp_busy,
     rp_quiesced,
     ax_rd_outstanding,
     ax_wr_outstanding,
@@ -28,6 +29,7 @@ module bza_pwr_ctl_chk (
   input logic ap_idle;
   input logic jw_fatal;
   input logic ap_fatal;
+  input logic rp_busy;
   input logic rp_quiesced;
   input logic [4:0] ax_rd_outstanding;
   input logic [4:0] ax_wr_outstanding;
@@ -79,6 +81,34 @@ module bza_pwr_ctl_chk (
       || ((jw_fatal || ap_fatal) && ax_rd_outstanding == 5'd0 && ax_wr_outstanding == 5'd0)
   ))
   else $error("quiesce_done rose with no end condition");
+
+  // End condition of the mode fixed at the take
+  logic taken_q;
+  logic rp_busy_q;
+  logic replay_q;
+  logic ended_q;
+  wire replay_now = (pw_taken && !taken_q) ? rp_busy_q : replay_q;
+  wire  end_now = replay_now ? rp_quiesced :
+      (!rp_busy && jw_summary_done && jw_idle && ap_idle) ||
+      ((jw_fatal || ap_fatal) && ax_rd_outstanding == 5'd0 && ax_wr_outstanding == 5'd0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_q   <= 1'b0;
+      rp_busy_q <= 1'b0;
+      replay_q  <= 1'b0;
+      ended_q   <= 1'b0;
+    end else begin
+      taken_q   <= pw_taken;
+      rp_busy_q <= rp_busy;
+      if (pw_taken && !taken_q) replay_q <= rp_busy_q;
+      ended_q <= pw_taken && end_now;
+    end
+  end
+
+  quiesce_follows_end :
+  assert property (@(posedge clk) disable iff (!rst_n) !ended_q || quiesce_done)
+  else $error("quiesce_done late after its end condition");
 
   // Cycles since the synchronized power_fail_n fell
   // The count restarts at every fall before the power fail is taken, so it

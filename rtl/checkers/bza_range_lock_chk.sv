@@ -5,6 +5,7 @@ module bza_range_lock_chk (
     rst_n,
     in_rl_valid,
     rl_in_ready,
+    in_rl_slot,
     rd_rl_valid,
     rl_rd_ready,
     rd_rl_unlock,
@@ -14,6 +15,10 @@ module bza_range_lock_chk (
     ap_rl_valid,
     rl_ap_ready,
     ap_rl_unlock,
+    ap_rl_gc,
+    ap_rl_slot,
+    ap_rl_chunk,
+    ap_rl_mask,
     ap_rl_win,
     rl_ap_rsp_valid,
     rl_ap_rsp_grant,
@@ -38,6 +43,7 @@ module bza_range_lock_chk (
     durable_hit,
     free_hit,
     lock_valid,
+    lock_class,
     lock_chunk,
     lock_mask,
     window_valid,
@@ -68,6 +74,7 @@ module bza_range_lock_chk (
   input wire rst_n;
   input wire in_rl_valid;
   input wire rl_in_ready;
+  input wire [BZA_SLOT_W-1:0] in_rl_slot;
   input wire rd_rl_valid;
   input wire rl_rd_ready;
   input wire rd_rl_unlock;
@@ -77,6 +84,10 @@ module bza_range_lock_chk (
   input wire ap_rl_valid;
   input wire rl_ap_ready;
   input wire ap_rl_unlock;
+  input wire ap_rl_gc;
+  input wire [BZA_SLOT_W-1:0] ap_rl_slot;
+  input wire [CW-1:0] ap_rl_chunk;
+  input wire [MW-1:0] ap_rl_mask;
   input wire [BZA_WIN_W-1:0] ap_rl_win;
   input wire rl_ap_rsp_valid;
   input wire rl_ap_rsp_grant;
@@ -101,6 +112,7 @@ module bza_range_lock_chk (
   input wire [SLOTS-1:0] durable_hit;
   input wire [SLOTS-1:0] free_hit;
   input wire [BZA_RLOCKS-1:0] lock_valid;
+  input wire [BZA_RLOCKS-1:0] lock_class;
   input wire [BZA_RLOCKS*CW-1:0] lock_chunk;
   input wire [BZA_RLOCKS*MW-1:0] lock_mask;
   input wire [BZA_WINDOWS-1:0] window_valid;
@@ -120,6 +132,18 @@ module bza_range_lock_chk (
     overlap = chunk_a == chunk_b && (mask_a & mask_b) != '0;
   endfunction
 
+  function automatic logic slot_holds_range(
+      input logic [BZA_SLOT_W-1:0] slot, input logic [SLOTS-1:0] valid,
+      input logic [SLOTS*CW-1:0] chunk, input logic [SLOTS*MW-1:0] mask,
+      input logic [CW-1:0] request_chunk, input logic [MW-1:0] request_mask);
+    slot_holds_range = 1'b0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (32'(slot) == s && valid[s] && chunk[s*CW+:CW] == request_chunk &&
+          mask[s*MW+:MW] == request_mask)
+        slot_holds_range = 1'b1;
+    end
+  endfunction
+
   function automatic logic slot_is_valid(input logic [BZA_SLOT_W-1:0] slot,
                                          input logic [SLOTS-1:0] valid);
     slot_is_valid = 1'b0;
@@ -135,6 +159,7 @@ module bza_range_lock_chk (
   logic request_lock_overlap;
   logic request_wait_overlap;
   logic request_slot_blocked;
+  logic host_lock_applying_overlap;
 
   always_comb begin
     window_pair_overlap = 1'b0;
@@ -170,7 +195,15 @@ module bza_range_lock_chk (
       if (lock_valid[l] && overlap(lock_chunk[l*CW+:CW], lock_mask[l*MW+:MW], chunk_s2, mask_s2))
         request_lock_overlap = 1'b1;
     end
+    host_lock_applying_overlap = 1'b0;
     for (int s = 0; s < SLOTS; s++) begin
+      for (int l = 0; l < BZA_RLOCKS; l++) begin
+        if (slot_valid[s] && slot_applying[s] && lock_valid[l] && lock_class[l] == BZA_RL_HOST &&
+            overlap(
+                slot_chunk[s*CW+:CW], slot_mask[s*MW+:MW], lock_chunk[l*CW+:CW], lock_mask[l*MW+:MW]
+            ))
+          host_lock_applying_overlap = 1'b1;
+      end
       if (slot_valid[s] && !free_hit[s] && (slot_durable[s] || durable_hit[s] || slot_applying[s]) &&
           overlap(
               slot_chunk[s*CW+:CW], slot_mask[s*MW+:MW], chunk_s2, mask_s2
@@ -208,6 +241,28 @@ module bza_range_lock_chk (
   wire seq_not_ready = cs_rl_seq_valid && !rl_ready_vec[cs_rl_seq_slot];
   wire unlock_of_free_lock = rd_rl_valid && rl_rd_ready && rd_rl_unlock && !lock_valid[rd_rl_lock];
   wire unlock_of_free_window = ap_rl_valid && rl_ap_ready && ap_rl_unlock && !window_valid[ap_rl_win];
+  wire commit_off_range = ap_rl_valid && rl_ap_ready && !ap_rl_unlock && !ap_rl_gc &&
+      !slot_holds_range(
+      ap_rl_slot, slot_valid, slot_chunk, slot_mask, ap_rl_chunk, ap_rl_mask
+  );
+
+  // Slot allocated by the request one stage ahead
+  logic alloc_ahead_valid;
+  logic [BZA_SLOT_W-1:0] alloc_ahead_slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_ahead_valid <= 1'b0;
+      alloc_ahead_slot  <= '0;
+    end else begin
+      alloc_ahead_valid <= in_rl_valid && rl_in_ready;
+      alloc_ahead_slot  <= in_rl_slot;
+    end
+  end
+
+  wire alloc_of_valid_slot = in_rl_valid && rl_in_ready && (slot_is_valid(
+      in_rl_slot, slot_valid
+  ) || (alloc_ahead_valid && alloc_ahead_slot == in_rl_slot));
 
   // Assertions are disabled by the asynchronous reset, which Verilator sees as a synchronous use
   /* verilator lint_off SYNCASYNCNET */
@@ -223,6 +278,8 @@ module bza_range_lock_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !prefetch_grant_conflict);
   a_window_grant_clear :
   assert property (@(posedge clk) disable iff (!rst_n) !window_grant_conflict);
+  a_host_lock_clear_of_applying :
+  assert property (@(posedge clk) disable iff (!rst_n) !host_lock_applying_overlap);
   a_ready_tail_zero :
   assert property (@(posedge clk) disable iff (!rst_n) !ready_tail);
 
@@ -242,6 +299,10 @@ module bza_range_lock_chk (
   assume property (@(posedge clk) disable iff (!rst_n) !unlock_of_free_lock);
   m_unlock_held_window :
   assume property (@(posedge clk) disable iff (!rst_n) !unlock_of_free_window);
+  m_commit_own_range :
+  assume property (@(posedge clk) disable iff (!rst_n) !commit_off_range);
+  m_alloc_free_slot :
+  assume property (@(posedge clk) disable iff (!rst_n) !alloc_of_valid_slot);
 `else
   a_event_on_valid_slot :
   assert property (@(posedge clk) disable iff (!rst_n) !event_on_free_slot);
@@ -251,6 +312,10 @@ module bza_range_lock_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !unlock_of_free_lock);
   a_unlock_held_window :
   assert property (@(posedge clk) disable iff (!rst_n) !unlock_of_free_window);
+  a_commit_own_range :
+  assert property (@(posedge clk) disable iff (!rst_n) !commit_off_range);
+  a_alloc_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) !alloc_of_valid_slot);
 `endif
 
   // Handshake history
@@ -348,6 +413,7 @@ bind bza_range_lock bza_range_lock_chk #(
     .rst_n(rst_n),
     .in_rl_valid(in_rl_valid),
     .rl_in_ready(rl_in_ready),
+    .in_rl_slot(in_rl_slot),
     .rd_rl_valid(rd_rl_valid),
     .rl_rd_ready(rl_rd_ready),
     .rd_rl_unlock(rd_rl_unlock),
@@ -357,6 +423,10 @@ bind bza_range_lock bza_range_lock_chk #(
     .ap_rl_valid(ap_rl_valid),
     .rl_ap_ready(rl_ap_ready),
     .ap_rl_unlock(ap_rl_unlock),
+    .ap_rl_gc(ap_rl_gc),
+    .ap_rl_slot(ap_rl_slot),
+    .ap_rl_chunk(ap_rl_chunk),
+    .ap_rl_mask(ap_rl_mask),
     .ap_rl_win(ap_rl_win),
     .rl_ap_rsp_valid(rl_ap_rsp_valid),
     .rl_ap_rsp_grant(rl_ap_rsp_grant),
@@ -381,6 +451,7 @@ bind bza_range_lock bza_range_lock_chk #(
     .durable_hit(durable_hit),
     .free_hit(free_hit),
     .lock_valid(lock_valid),
+    .lock_class(lock_class),
     .lock_chunk(lock_chunk),
     .lock_mask(lock_mask),
     .window_valid(window_valid),

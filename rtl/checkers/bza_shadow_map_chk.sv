@@ -6,6 +6,11 @@ module bza_shadow_map_chk (
     sm_row_avail,
     sm_row_head,
     in_row_pop,
+    ap_row_free_valid,
+    ap_row_free_row,
+    jw_row_free_valid,
+    jw_row_free_row,
+    sm_err_dfree,
     sm_rows_free,
     allocated,
     bank_a_push,
@@ -41,6 +46,11 @@ module bza_shadow_map_chk (
   input logic sm_row_avail;
   input logic [BZA_ROW_W-1:0] sm_row_head;
   input logic in_row_pop;
+  input logic ap_row_free_valid;
+  input logic [BZA_ROW_W-1:0] ap_row_free_row;
+  input logic jw_row_free_valid;
+  input logic [BZA_ROW_W-1:0] jw_row_free_row;
+  input logic sm_err_dfree;
   input logic [BZA_ROWCNT_W-1:0] sm_rows_free;
   input logic [ROWS-1:0] allocated;
   input logic bank_a_push;
@@ -95,6 +105,48 @@ module bza_shadow_map_chk (
   )))
   else $error("free row count %0d disagrees with allocated bits", sm_rows_free);
 
+  // Rows held by the units, from pops and accepted frees
+  // A free is refused when its row is not held or is out of range, and the
+  // second port is refused when it names the row the first port frees.
+  logic [ROWS-1:0] held;
+  logic refused_d1;
+  logic refused_d2;
+  wire pop = in_row_pop && sm_row_avail;
+  wire ap_legal = ap_row_free_valid && 32'(ap_row_free_row) < ROWS && held[ap_row_free_row];
+  wire jw_legal = jw_row_free_valid && 32'(jw_row_free_row) < ROWS && held[jw_row_free_row] &&
+      !(ap_legal && ap_row_free_row == jw_row_free_row);
+  wire refused = (ap_row_free_valid && !ap_legal) || (jw_row_free_valid && !jw_legal);
+  wire free_of_popped_row = pop && ((ap_row_free_valid && ap_row_free_row == sm_row_head) ||
+      (jw_row_free_valid && jw_row_free_row == sm_row_head));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held <= '0;
+      refused_d1 <= 1'b0;
+      refused_d2 <= 1'b0;
+    end else begin
+      for (int row = 0; row < ROWS; row++) begin
+        if ((ap_legal && 32'(ap_row_free_row) == row) || (jw_legal && 32'(jw_row_free_row) == row))
+          held[row] <= 1'b0;
+      end
+      if (pop) held[sm_row_head] <= 1'b1;
+      refused_d1 <= refused;
+      refused_d2 <= refused_d1;
+    end
+  end
+
+  row_head_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !(sm_row_avail && held[sm_row_head]))
+  else $error("row %0d offered while a unit holds it", sm_row_head);
+
+  free_not_popped_row :
+  assert property (@(posedge clk) disable iff (!rst_n) !free_of_popped_row)
+  else $error("row %0d freed in the cycle it was popped", sm_row_head);
+
+  double_free_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n) sm_err_dfree == refused_d2)
+  else $error("double-free flag disagrees with the refused frees");
+
   // Free list banks
   bank_a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) bank_a_push |-> bank_a_ready)
@@ -144,6 +196,11 @@ bind bza_shadow_map bza_shadow_map_chk #(
     .sm_row_avail(sm_row_avail),
     .sm_row_head(sm_row_head),
     .in_row_pop(in_row_pop),
+    .ap_row_free_valid(ap_row_free_valid),
+    .ap_row_free_row(ap_row_free_row),
+    .jw_row_free_valid(jw_row_free_valid),
+    .jw_row_free_row(jw_row_free_row),
+    .sm_err_dfree(sm_err_dfree),
     .sm_rows_free(sm_rows_free),
     .allocated(u_free_list.allocated),
     .bank_a_push(u_free_list.a_ok),
