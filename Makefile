@@ -8,7 +8,7 @@ LINT_WAIVERS := rtl/lint/bza_awc.vlt
 MACRO_MODELS := rtl/syn/fakeregfile_128x64.v rtl/syn/fakeregfile_64x64.v
 
 BUILD := build
-CI_TARGETS ?= lint test elab
+CI_TARGETS ?= lint test elab coverage mutants formal
 LINT_DIR := $(BUILD)/lint
 ELAB_DIR := $(BUILD)/elab
 SYNTH_DIR := $(BUILD)/synth

@@ -1,0 +1,71 @@
+Verification plan
+=================
+
+The block is verified at two levels. Each unit has a self-checking Verilator
+testbench under ``dv/unit``, and the whole block runs in the C++ harness under
+``dv/tb`` against the transaction-level reference model in ``dv/model``. The
+model holds the L2P map, a PPA ledger and the journal, and it was written from
+the interface specification. Behavioural models stand in for the DRAM (100
+cycles of latency, 25% random backpressure on every channel, a persistent
+journal region), the flash back end (program latency 200 to 2,000 cycles,
+completions out of order, injected failures), the command source, GC and
+firmware. Every test starts from a random initial state with the bound
+checkers of ``rtl/checkers`` compiled in, and a cycle watchdog fails a test
+that stops making progress.
+
+Every top-level test checks each completion, the L2P map in DRAM, the journal
+ring (header fields, payload and an independent CRC-32C) and the PPA ledger
+against the model. A test named below also checks its own scenario, and it
+fails when its sweep does not reach the case it names. Those checks are the
+test plan's cover points.
+
+Cover points
+------------
+
+=========================  ====================================================
+Test                       Cover point that must be reached, or the test fails
+=========================  ====================================================
+``reverse_order``          overlapping writes whose programs finish in reverse
+                           order
+``read_states``            a read accepted while the write is pending, ready,
+                           sequenced, durable, applying and freed
+``intake_at_sequence``     an overlapping intake in the cycle the older write
+                           is sequenced
+``prefetch_vs_apply``      a prefetch finishing while an overlapping apply waits
+``ring_full``              records waiting for ring space at the reserve
+``axi_errors``             two journal records in flight at a write error; a
+                           read error
+``gc_vs_prefetch``         a GC remap before, during, at the last beat of and
+                           after a prefetch, and against a durable and an
+                           applying commit
+``fail_last_entry``        a failure on the last MU after all others passed
+``fail_abort_outstanding`` an abort with programs outstanding
+``journal_write_error``    a later record in flight when the error returns
+``power_mid_record``       a cut with a journal record half written
+``power_torn_r2``          two records in flight at a hard cut
+``power_replay_cuts``      power failing again at several points of replay
+``power_glitch``           a low one cycle shorter than DEBOUNCE and one
+                           exactly as long
+``power_reserve_full``     a power failure with the ring at the reserve and
+                           64 full slots
+``power_apply_pause``      a power failure with 16 overlapping durable records
+                           held by APPLY_PAUSE
+``power_cut_campaign``     2,000 cuts over 40 seeds: warned, hard and during
+                           replay
+``random_reach`` (unit)    16 range-lock races, each hit at least once
+=========================  ====================================================
+
+Line and branch coverage of ``rtl/`` is measured by ``make coverage`` under
+Verilator over the whole top-level list except the power-cut campaign, and
+the target fails below 90% of either. The bound checkers are not counted as
+design code.
+
+Other checks
+------------
+
+The protocol models in ``dv/protocol`` (``make model``) check the message
+protocol and the range-lock pipeline in Murphi. The formal proofs in
+``dv/formal`` (``make formal``) cover the range lock, the shadow-map free list
+and the quiesce bound at small sizes. ``make mutants`` applies the deliberate
+one-line faults of ``dv/mutants/mutants.tsv`` to copies of the RTL and runs
+the test named for each.

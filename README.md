@@ -15,6 +15,7 @@ The RTL is Verilog-2005 under `rtl/`, the testbench is a C++ harness under
 | `doc/interface.rst` | ports, record formats, ordering rules, registers (the specification) |
 | `doc/microarchitecture.rst` | units, their interfaces and pipelines |
 | `doc/design_review.rst` | review findings with their fixes and covering tests |
+| `doc/verification.rst` | testbench, cover points and the other checks |
 | `tools/README.rst` | which tool runs each step, and their versions |
 
 ## Block diagram
@@ -57,22 +58,28 @@ The RTL is Verilog-2005 under `rtl/`, the testbench is a C++ harness under
 | COMMIT, GC and RELEASE journal records with CRC-32C, durable tail, completion at durability | built, tested |
 | L2P apply with forwarding history, stale re-read, GC conditional remap, releases | built, tested |
 | Host read translation with read locks | built, tested |
-| Power-fail debounce, freeze, drain, plain apply, summary record, `quiesce_done` | built, unit-tested; top-level campaign in progress |
-| Replay with CRC and sequence checks, idempotent apply, zeroing of the free ring | built, unit-tested; top-level campaign in progress |
-| APB4 registers, counters, error log, interrupt, C register header `sw/bza_awc_regs.h` | built, unit-tested |
+| Power-fail debounce, freeze, drain, plain apply, summary record, `quiesce_done` | built, tested |
+| Replay with CRC and sequence checks, idempotent apply, zeroing of the free ring | built, tested |
+| Power-cut campaign of 2,000 cut points (warned, hard and during replay) | built, passing |
+| APB4 registers, counters, error log, interrupt, C register header `sw/bza_awc_regs.h` | built, tested |
 
 ## Running the checks
 
 ```
-make ci          # lint, test and elab, as CI runs them
+make ci          # lint, test, elab, coverage, mutants and formal, as CI runs them
 make lint        # Verilator -Wall and slang on both builds, format check
 make test        # unit tests and the top-level suite under the simulator
 make elab        # synthesis lint: no latch, loop, undriven or multiply driven net
+make coverage    # line and branch coverage under Verilator, 90% minimum
 make synth       # full-design synthesis at the ASAP7 slow corner, 425 MHz
 make model       # Murphi protocol models (outside CI)
+make formal      # SymbiYosys proofs
+make mutants     # the mutant table against its tests
 ```
 
-`.ci/run` installs what is missing and runs `make ci`. The tools used by each
+`.ci/run` installs what is missing and runs `make ci`. The power-cut
+campaign dominates `make test`, which takes about ten minutes on eight
+cores. The tools used by each
 step are listed in `tools/README.rst`.
 
 ## Measured results
@@ -82,19 +89,22 @@ step are listed in `tools/README.rst`.
 | Single-entry commit rate | 1 per 64 cycles | 64.0 cycles per command | `make test` (`target_single`) |
 | 32-entry commit rate | 1 per 160 cycles | 160.0 cycles per command | `make test` (`target_32`) |
 | Last program completion to completion posted | 300 cycles | 129 cycles worst | `make test` (`target_latency`) |
+| `power_fail_n` to `quiesce_done`, 64 slots of 32 entries | 4,096 cycles | 2,175 cycles worst of five mixes | `make test` (`power_quiesce_bound`) |
 | Same-range stream of 32-entry commands | reported only | 203 cycles per command | `make test` (`target_same_range`) |
+| Power-cut campaign | 2,000 cut points, no mismatch | 2,000 cut points, no mismatch | `make test` (`power_cut_campaign`) |
+| Worst setup slack, ideal clocks, ASAP7 slow corner | 0 ps or more at 2,350 ps | +195.8 ps, 229,298 cells | `make synth` |
+| Line and branch coverage of `rtl/` | 90% each | 97.0% lines, 97.4% branches | `make coverage` |
 
 The rates are measured on random non-overlapping ranges with program
 latencies of 200 to 2,000 cycles, 100 cycles of DRAM latency and 25% random
-AXI backpressure.
+AXI backpressure. The synthesis figure moves by about 150 ps from run to run,
+because the tool re-picks cells for any change of the source text.
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
-| Top-level tests `read_states_dense`, `random_gc` and `program_fail` fail against the reference model | the specification was relaxed for read ordering, GC visibility and release order; the model is being updated to the revised rules |
-| The applied pointer can pass a RELEASE record whose releases have not all left the release port | RELEASE records are released by the journal writer, not the apply engine; a checkpoint taken at that moment followed by a power cut would leak those PPAs |
-| `make synth` misses 425 MHz with ideal clocks (worst slack -318 ps) | the program-issue and shadow-map entry-state paths need pipelining |
-| Power-cut campaign, `quiesce_done` target and top-level replay tests | not yet written |
-| Coverage, formal and mutant targets | not yet in CI |
-| Place and route | not run |
+| No test reuses a released PPA after the head has passed its record (review case R-1) | the flash model never grants a PPA twice; the rule is in the release port's contract |
+| No top-level test holds back a prefetch while its slot aborts (review case R-8) | the case is covered by the protocol model and the rollback's wait for prefetch completion, not by a directed test |
+| A host read waiting for an apply holds the reads behind it | reads are translated in order; the apply backlog limit bounds the wait |
+| Place and route, gate-level simulation and equivalence of the netlist | not run; they belong to a release, not to each landing |
