@@ -94,6 +94,8 @@ step are listed in `tools/README.rst`.
 | Power-cut campaign | 2,000 cut points, no mismatch | 2,000 cut points, no mismatch | `make test` (`power_cut_campaign`) |
 | Worst setup slack, ideal clocks, ASAP7 slow corner | 0 ps or more at 2,350 ps | +195.8 ps, 229,298 cells | `make synth` |
 | Line and branch coverage of `rtl/` | 90% each | 97.0% lines, 97.4% branches | `make coverage` |
+| Mutants killed | every mutant, at most two waived | 39 of 41 killed, 2 proved equivalent and waived | `make mutants` |
+| Formal proofs at 4 slots and 8 shadow entries | all four properties | all proved unbounded (k-induction or PDR) | `make formal` |
 
 The rates are measured on random non-overlapping ranges with program
 latencies of 200 to 2,000 cycles, 100 cycles of DRAM latency and 25% random
