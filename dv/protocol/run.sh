@@ -83,9 +83,10 @@ run msg_gc bza_messages.m pass \
   POWER_FAIL=false PROGRAM_FAILS=false HOST_READS=false AXI_ERRORS=false REPLAY_CHECK=false DRAIN_CHECK=false \
   GC_ANY_MU=false GC_ONE_AT_A_TIME=true
 run msg_power_failures bza_messages.m pass \
-  HOST_READS=false GC_REMAPS=false DRAIN_CHECK=false RING=3 SEQM=6
+  HOST_READS=false GC_REMAPS=false DRAIN_CHECK=false RING=3 SEQM=6 NPPA=4
 run msg_power_gc bza_messages.m pass \
-  HOST_READS=false PROGRAM_FAILS=false DRAIN_CHECK=false GC_ANY_MU=false GC_ONE_AT_A_TIME=true RING=3 SEQM=6
+  HOST_READS=false PROGRAM_FAILS=false DRAIN_CHECK=false GC_ANY_MU=false GC_ONE_AT_A_TIME=true RING=3 SEQM=6 \
+  NPPA=4
 
 # Range-lock pipeline
 run pipe bza_range_lock_pipe.m pass
