@@ -24,6 +24,7 @@ TESTS = [
     (r"bza_l2p_read\.v", "dv/unit/l2p_read/run.sh"),
     (r"bza_pwr_ctl\.v", "dv/unit/pwr_ctl/run.sh"),
     (r"bza_(range_lock|rl_\w+)\.v", "dv/unit/range_lock/run.sh"),
+    (r"bza_reg_slice\.v", "dv/unit/reg_slice/run.sh"),
     (r"bza_rel_arb\.v", "dv/unit/rel_arb/run.sh"),
     (r"bza_(replay|rp_\w+)\.v", "dv/unit/replay/run.sh"),
 ]
@@ -349,12 +350,19 @@ def main():
     parser.add_argument("--control", type=int, default=15, help="control lines to draw")
     parser.add_argument("--data", type=int, default=15, help="data lines to draw")
     parser.add_argument("--first-id", type=int, default=1)
+    parser.add_argument("--files", nargs="+", metavar="FILE",
+                        help="draw only from these files of rtl/ (default every file)")
     parser.add_argument("--list", action="store_true", help="print every candidate and stop")
     args = parser.parse_args()
 
     rtl = os.path.join(args.root, "rtl")
     files = sorted(name for name in os.listdir(rtl)
                    if re.fullmatch(r"bza_\w+\.v", name) and name not in EXCLUDED)
+    if args.files:
+        unknown = sorted(set(args.files) - set(files))
+        if unknown:
+            sys.exit(f"draw: not a drawable file of rtl/: {' '.join(unknown)}")
+        files = sorted(args.files)
     table = {}
     for name in files:
         if test_for(name) is None:
