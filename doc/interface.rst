@@ -27,21 +27,22 @@ valid before raising its ready.
 
 Sizes used below are the specification's limits:
 
-=============================  =========
-Limit                          Value
-=============================  =========
-Slots (atomic writes in flight) 64
-MUs per command                1 to 32
-Shadow entries                 2,048 (512 rows of 4)
-Read locks                     8
-Apply window entries           8
-Apply backlog                  16 records
-Retire queue                   8 PPAs
-GC request queue               4
-Journal ring                   256 KiB, 16,384 beats of 16 bytes
-AXI reads outstanding          16
-AXI writes outstanding         16
-=============================  =========
+================================  =========
+Limit                             Value
+================================  =========
+Slots (atomic writes in flight)   64
+MUs per command                   1 to 32
+Shadow entries                    2,048 (512 rows of 4)
+Read locks                        8
+Read retry buffer                 4 reads
+Apply window entries              8
+Apply backlog                     16 records
+Retire queue                      8 PPAs
+GC request queue                  4
+Journal ring                      256 KiB, 16,384 beats of 16 bytes
+AXI reads outstanding             16
+AXI writes outstanding            16
+================================  =========
 
 Ranges and chunks
 -----------------
@@ -393,6 +394,12 @@ most 8 applies are in flight.
 Ordering and conflicts
 ----------------------
 
+A host read whose range has a DURABLE or APPLYING overlapping write, or an
+overlapping apply waiting for its turn, steps aside into the read retry
+buffer. It is retried there until its range is clear, and the reads behind it
+go ahead. A read is asked for only while one of the 8 read locks is free, so
+while every lock is held the reads wait in order and none steps aside.
+
 ==================================================  =================================================
 Requests that meet                                  Outcome
 ==================================================  =================================================
@@ -401,15 +408,27 @@ Two overlapping writes                              sequenced, completed and app
 Two non-overlapping writes                          the order of sequence numbers is free
 Read against an overlapping write that is not       the read is not held by it and sees the old
 durable when the read's translation starts          mapping
-Read against a DURABLE or APPLYING overlapping      the read waits until the L2P write has returned
-write                                               and sees the new mapping
-Read accepted while an overlapping write is         either mapping; a read waiting behind other
-not yet durable                                     reads may start its translation after the write
-                                                    became durable and then sees the new mapping
+Read against a DURABLE or APPLYING overlapping      the read steps aside until the L2P write has
+write                                               returned, and it then sees the new mapping
+Read accepted while an overlapping write is         either mapping. A read whose translation starts
+not yet durable                                     after the write became durable steps aside and
+                                                    sees the new mapping
 Read against several overlapping writes             the read sees the L2P state after a prefix of
                                                     the durable COMMIT records in sequence order,
                                                     which contains every write completed before the
                                                     read was accepted
+Two host reads                                      their completions come in any order, whether
+                                                    the reads overlap or not
+Read behind a stepped-aside read                    not held by it, unless the retry buffer is full
+Later read overlapping a stepped-aside read         not held by it. The later read steps aside only
+                                                    if its own range still has a DURABLE or
+                                                    APPLYING overlapping write, and it may complete
+                                                    before the earlier read
+Read arriving while the retry buffer is full        the read and every read behind it wait in order
+                                                    until one stepped-aside read is granted its
+                                                    read lock
+Stepped-aside read against overlapping writes       the read waits for as long as they keep coming,
+that keep becoming DURABLE or APPLYING              and its wait has no bound
 Read against a GC remap that is durable but not     either the source or the destination PPA; both
 yet applied                                         hold the same data, and the source is released
                                                     only after the remap is applied
@@ -418,7 +437,8 @@ overlapping record                                  response and then reads the 
 Apply against a prefetch in flight                  the apply waits until the prefetched entries
                                                     are stored; the later write then releases the
                                                     entries that the apply wrote, not the old ones
-Apply of a waiting record against new reads         new overlapping reads wait behind it
+Apply of a waiting record against new reads         new overlapping reads step aside until it has
+                                                    been applied
 Two overlapping applies                             one at a time, in sequence order
 GC against a PENDING or SEQUENCED commit            the order of their records decides; a commit
                                                     applied after a landed GC releases the GC
@@ -432,6 +452,12 @@ Full journal ring                                   records wait for space; desc
                                                     taken until slots run out
 Full slot table or shadow rows                      the intake holds ``desc_ready`` low
 ==================================================  =================================================
+
+While one read is stepped aside on a DURABLE or APPLYING range, a read of a
+range that no DURABLE or APPLYING write overlaps must complete within 300
+cycles of its descriptor handshake, counted to its last completion beat. The
+bound holds with 100 cycles of DRAM latency and 25% random AXI backpressure,
+with a read lock free and no other read ahead of it in the completion queue.
 
 A released PPA of one record is never released again by a later record of
 the same run, and every PPA taken from the grant port is, at every moment,
@@ -477,8 +503,10 @@ reset, and the block quiesces in these steps:
 
 #. Freeze. The intake closes, and no new read lock, GC request, program or
    normal record starts. From here on nothing new enters the completion,
-   release or GC response outputs. Program completions are accepted and
-   dropped.
+   release or GC response outputs, except the beats of host reads whose read
+   lock request was made before the freeze, which complete as usual. Queued
+   and stepped-aside reads are never completed. Program completions are
+   accepted and dropped.
 #. Drain. Every record already sequenced is written and waits for its write
    responses, so no sequence number is skipped.
 #. Apply. The durable records not yet applied are written to the L2P table

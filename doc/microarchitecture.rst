@@ -266,8 +266,59 @@ Prefetch jobs arrive with the allocation broadcast and host reads on
 the grant reads the touched groups of its chunk in one burst. The read lock
 index is the request tag. A prefetch writes each beat to the old-PPA row of
 its group and unlocks after the last row is written. A host read stores its
-beats in a per-lock buffer, unlocks at the last data beat and posts its
-completion beats in one contiguous run through the completion arbiter.
+beats in a per-lock buffer and unlocks at its last data beat, before any of
+its completion beats is posted. Finished host reads are queued in the order
+of their last data beats, and each posts its completion beats in one
+contiguous run through the completion arbiter. Because a lock can be granted
+again while its buffer still holds beats, a host read holds its AR until the
+buffer of its lock has drained.
+
+Lock requests and unlocks leave through one request register. Unlocks go
+first, at most one request of each class is outstanding, and host and
+prefetch requests take turns when both wait. A denied prefetch stays at the
+head of its queue and asks again.
+
+Host reads enter a two-entry queue. A host read whose lock is denied steps
+aside into a retry buffer of ``BZA_READ_RETRY`` (4) entries, so the read
+behind it can ask for its own lock. The next host request is taken from one
+of two sources:
+
+* the head of the queue, only while a retry entry is free to take it on a
+  deny,
+* a retry entry, picked round robin among the valid entries, starting after
+  the entry last asked for.
+
+When both sources have a read they take turns. A retry entry is asked again
+after every deny, with no back-off, and is freed by its grant. While all four
+entries are held the queue head is not asked for, so the queue fills and
+``rd_in_ready`` stays low until a stepped-aside read is granted.
+
+The reader counts the read locks it holds, from the grant to the handshake of
+the unlock. A host read is asked for only while a lock is still free with the
+prefetch request in flight counted, so a host deny means a range conflict and
+a read of a clear range does not step aside because locks ran out. A deny can
+also fall in the few cycles between a slot being freed and its window unlock
+reaching stage 2, and the next retry covers that case.
+
+=================  ==========================================================
+Register           Contents
+=================  ==========================================================
+``retry_valid``    one bit per retry entry, set by a step-aside and cleared
+                   by the grant
+``retry_tag``      host tag of the stepped-aside read
+``retry_range``    chunk, first group, beat count and MU mask of the read
+``retry_next``     entry where the next round-robin pick starts
+``host_entry``     retry entry asked for, or the free entry that a denied
+                   read from the queue takes
+``locks_held``     read locks held by the reader, 0 to 8
+=================  ==========================================================
+
+Once ``pw_freeze`` is high no lock request of either class is made. A host
+request made before the freeze can still be granted, and that read completes.
+A read denied after the freeze stays in the retry buffer, and reads still
+queued or stepped aside are not completed, because the host reissues them
+after replay. Reset empties the queue and the retry buffer with the rest of
+the reader.
 
 Power-loss controller
 ~~~~~~~~~~~~~~~~~~~~~

@@ -29,6 +29,13 @@ Test                       Cover point that must be reached, or the test fails
                            order
 ``read_states``            a read accepted while the write is pending, ready,
                            sequenced, durable, applying and freed
+``read_step_aside``        reads of other ranges passing a read held by a
+                           durable write, within the specification's bound; a
+                           free read passing three held reads, and free reads
+                           waiting behind a full retry buffer
+``read_mix``               a read that waited on a durable write, was passed
+                           by a later read before that write was applied, and
+                           returned the write's new mapping
 ``intake_at_sequence``     an overlapping intake in the cycle the older write
                            is sequenced
 ``prefetch_vs_apply``      a prefetch finishing while an overlapping apply waits

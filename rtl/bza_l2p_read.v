@@ -114,6 +114,8 @@ module bza_l2p_read (
   localparam integer HOST_BITS = BZA_HTAG_W + RANGE_BITS;
   localparam integer DONE_BITS = BZA_RLOCK_W + BZA_HTAG_W + 2 * BZA_GROUP_W + BZA_CHUNK_MUS;
   localparam integer CPL_BITS = BZA_HTAG_W + 3 + BZA_ROW_BITS + BZA_LANES + 1;
+  localparam integer RETRY_W = $clog2(BZA_READ_RETRY);
+  localparam [BZA_RLOCK_W:0] LOCKS_ALL = BZA_RLOCKS[BZA_RLOCK_W:0];
 
   localparam [1:0] LK_IDLE = 2'd0;
   localparam [1:0] LK_QUEUED = 2'd1;
@@ -213,6 +215,16 @@ module bza_l2p_read (
   reg [1:0] host_lock_state;
   reg oldest_host;
   reg last_lock_host;
+  reg last_host_retry;
+  reg host_from_retry;
+  reg [RETRY_W-1:0] host_entry;
+  reg [BZA_RLOCK_W:0] locks_held;
+
+  // Retry buffer
+  reg [BZA_READ_RETRY-1:0] retry_valid;
+  reg [BZA_HTAG_W-1:0] retry_tag[0:BZA_READ_RETRY-1];
+  reg [RANGE_BITS-1:0] retry_range[0:BZA_READ_RETRY-1];
+  reg [RETRY_W-1:0] retry_next;
 
   // Range lock request register
   reg rl_valid;
@@ -237,10 +249,48 @@ module bza_l2p_read (
     end
   end
 
+  // Pick next retry entry
+  reg [RETRY_W-1:0] retry_pick;
+  reg [RETRY_W-1:0] retry_probe;
+  always @(*) begin
+    retry_pick  = retry_next;
+    retry_probe = retry_next;
+    for (i = BZA_READ_RETRY - 1; i >= 0; i = i - 1) begin
+      retry_probe = retry_next + i[RETRY_W-1:0];
+      if (retry_valid[retry_probe]) begin
+        retry_pick = retry_probe;
+      end
+    end
+  end
+
+  // Find a free retry entry
+  reg [RETRY_W-1:0] retry_free;
+  always @(*) begin
+    retry_free = {RETRY_W{1'b0}};
+    for (i = BZA_READ_RETRY - 1; i >= 0; i = i - 1) begin
+      if (!retry_valid[i]) begin
+        retry_free = i[RETRY_W-1:0];
+      end
+    end
+  end
+
+  // Choose the host read to ask for
+  // A fresh read is asked for only while a retry entry is free to take it on a
+  // deny. A host read is asked for only while a read lock is free after the
+  // prefetch request in flight, so a deny means a range conflict and not a
+  // shortage of locks.
+  wire fresh_ok = host_valid && !(&retry_valid);
+  wire retry_ok = |retry_valid;
+  wire pf_busy = pf_lock_state != LK_IDLE;
+  wire lock_free = (locks_held + {{BZA_RLOCK_W{1'b0}}, pf_busy}) < LOCKS_ALL;
+  wire pick_retry = retry_ok && (!fresh_ok || !last_host_retry);
+  wire [BZA_CHUNK_W-1:0] pick_chunk = pick_retry ? retry_range[retry_pick][RANGE_BITS-1-:BZA_CHUNK_W] : host_range[RANGE_BITS-1-:BZA_CHUNK_W];
+  wire [BZA_CHUNK_MUS-1:0] pick_mask = pick_retry ? retry_range[retry_pick][BZA_CHUNK_MUS-1:0] : host_range[BZA_CHUNK_MUS-1:0];
+
   // Pick next lock request
   // Unlocks go first because they free entries that other requests wait for.
   wire pf_want = pf_valid && (pf_lock_state == LK_IDLE) && !pw_freeze;
-  wire host_want = host_valid && (host_lock_state == LK_IDLE) && !pw_freeze;
+  wire host_want = (fresh_ok || retry_ok) && (host_lock_state == LK_IDLE) && lock_free && !pw_freeze;
   wire load_unlock = rl_load_en && (|unlock_pend);
   wire load_host = rl_load_en && !(|unlock_pend) && host_want && (!pf_want || !last_lock_host);
   wire load_pf = rl_load_en && !(|unlock_pend) && pf_want && !load_host;
@@ -255,6 +305,10 @@ module bza_l2p_read (
       rl_mask <= {BZA_CHUNK_MUS{1'b0}};
       rl_lock <= {BZA_RLOCK_W{1'b0}};
       last_lock_host <= 1'b0;
+      last_host_retry <= 1'b0;
+      host_from_retry <= 1'b0;
+      host_entry <= {RETRY_W{1'b0}};
+      retry_next <= {RETRY_W{1'b0}};
     end else if (rl_load_en) begin
       rl_valid <= load_unlock || load_host || load_pf;
       if (load_unlock) begin
@@ -268,10 +322,16 @@ module bza_l2p_read (
         rl_unlock <= 1'b0;
         rl_class <= BZA_RL_HOST;
         rl_slot <= {BZA_SLOT_W{1'b0}};
-        rl_chunk <= host_range[RANGE_BITS-1-:BZA_CHUNK_W];
-        rl_mask <= host_range[BZA_CHUNK_MUS-1:0];
+        rl_chunk <= pick_chunk;
+        rl_mask <= pick_mask;
         rl_lock <= {BZA_RLOCK_W{1'b0}};
         last_lock_host <= 1'b1;
+        last_host_retry <= pick_retry;
+        host_from_retry <= pick_retry;
+        host_entry <= pick_retry ? retry_pick : retry_free;
+        if (pick_retry) begin
+          retry_next <= retry_pick + 1'b1;
+        end
       end else if (load_pf) begin
         rl_unlock <= 1'b0;
         rl_class <= BZA_RL_PREFETCH;
@@ -300,10 +360,13 @@ module bza_l2p_read (
   wire rsp_pf = (pf_lock_state == LK_WAIT) && !rsp_host;
   wire grant_pf = rl_rd_rsp_valid && rsp_pf && rl_rd_rsp_grant;
   wire grant_host = rl_rd_rsp_valid && rsp_host && rl_rd_rsp_grant;
+  wire deny_host = rl_rd_rsp_valid && rsp_host && !rl_rd_rsp_grant;
   wire [BZA_RLOCK_W-1:0] grant_lock = rl_rd_rsp_lock;
+  wire step_aside = deny_host && !host_from_retry;
+  wire retry_granted = grant_host && host_from_retry;
 
   assign pf_pop   = grant_pf;
-  assign host_pop = grant_host;
+  assign host_pop = (grant_host || deny_host) && !host_from_retry;
 
   reg [1:0] pf_lock_next;
   reg [1:0] host_lock_next;
@@ -340,6 +403,35 @@ module bza_l2p_read (
       end else if ((pf_lock_next == LK_WAIT) && (host_lock_next != LK_WAIT)) begin
         oldest_host <= 1'b0;
       end
+    end
+  end
+
+  // Count held read locks
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      locks_held <= {(BZA_RLOCK_W + 1) {1'b0}};
+    end else if ((grant_pf || grant_host) && !(rl_accept && rl_unlock)) begin
+      locks_held <= locks_held + 1'b1;
+    end else if (!(grant_pf || grant_host) && rl_accept && rl_unlock) begin
+      locks_held <= locks_held - 1'b1;
+    end
+  end
+
+  // Step aside or leave the retry buffer
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retry_valid <= {BZA_READ_RETRY{1'b0}};
+    end else if (step_aside) begin
+      retry_valid[host_entry] <= 1'b1;
+    end else if (retry_granted) begin
+      retry_valid[host_entry] <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (step_aside) begin
+      retry_tag[host_entry]   <= host_tag;
+      retry_range[host_entry] <= host_range;
     end
   end
 
@@ -457,8 +549,8 @@ module bza_l2p_read (
     end
     if (grant_host) begin
       ctx_slot[grant_lock]  <= {BZA_SLOT_W{1'b0}};
-      ctx_tag[grant_lock]   <= host_tag;
-      ctx_range[grant_lock] <= host_range;
+      ctx_tag[grant_lock]   <= host_from_retry ? retry_tag[host_entry] : host_tag;
+      ctx_range[grant_lock] <= host_from_retry ? retry_range[host_entry] : host_range;
     end
   end
 

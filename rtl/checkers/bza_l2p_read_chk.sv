@@ -3,6 +3,7 @@
 module bza_l2p_read_chk (
     clk,
     rst_n,
+    in_rd_valid,
     rd_in_ready,
     in_alloc_valid,
     rd_pf_ready,
@@ -37,13 +38,25 @@ module bza_l2p_read_chk (
     host_done,
     done_in_ready,
     side_valid,
-    cpl_in_ready
+    cpl_in_ready,
+    pw_freeze,
+    host_valid,
+    host_count,
+    retry_valid,
+    host_from_retry,
+    host_entry,
+    locks_held,
+    grant_host,
+    step_aside,
+    retry_granted
 );
 
   `include "bza_params.vh"
+  `include "bza_defs.vh"
 
   input logic clk;
   input logic rst_n;
+  input logic in_rd_valid;
   input logic rd_in_ready;
   input logic in_alloc_valid;
   input logic rd_pf_ready;
@@ -79,7 +92,18 @@ module bza_l2p_read_chk (
   input logic done_in_ready;
   input logic side_valid;
   input logic cpl_in_ready;
+  input logic pw_freeze;
+  input logic host_valid;
+  input logic [1:0] host_count;
+  input logic [BZA_READ_RETRY-1:0] retry_valid;
+  input logic host_from_retry;
+  input logic [$clog2(BZA_READ_RETRY)-1:0] host_entry;
+  input logic [BZA_RLOCK_W:0] locks_held;
+  input logic grant_host;
+  input logic step_aside;
+  input logic retry_granted;
 
+  localparam logic [1:0] LK_IDLE = 2'd0;
   localparam logic [1:0] LK_WAIT = 2'd2;
 
   // The checker samples rst_n on the clock to check reset behaviour
@@ -173,6 +197,76 @@ module bza_l2p_read_chk (
       end
     end
   end
+
+  // Read lock budget
+  int held_count;
+  int retry_count;
+  assign held_count  = $countones(held);
+  assign retry_count = $countones(retry_valid);
+
+  lock_count_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(locks_held) == held_count)
+  else $error("reader counts %0d held locks, %0d are held", locks_held, held_count);
+
+  host_request_with_free_lock :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_rl_valid && rl_rd_ready && !rd_rl_unlock && rd_rl_class == BZA_RL_HOST |->
+      held_count + int'(pf_lock_state != LK_IDLE) < BZA_RLOCKS)
+  else $error("host lock request with no read lock free");
+
+  // Host reads waiting for a lock
+  int reads_waiting;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reads_waiting <= 0;
+    end else begin
+      reads_waiting <= reads_waiting + int'(in_rd_valid && rd_in_ready) - int'(grant_host);
+    end
+  end
+
+  read_held_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reads_waiting == int'(host_count) + retry_count)
+  else
+    $error(
+        "%0d reads wait for a lock, queue and retry buffer hold %0d and %0d",
+        reads_waiting,
+        host_count,
+        retry_count
+    );
+
+  // Retry buffer entries
+  step_aside_into_free_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) step_aside |-> !retry_valid[host_entry])
+  else $error("denied read overwrites retry entry %0d", host_entry);
+
+  retry_grant_of_held_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) retry_granted |-> retry_valid[host_entry])
+  else $error("grant for empty retry entry %0d", host_entry);
+
+  fresh_request_keeps_free_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_lock_state != LK_IDLE && !host_from_retry |-> !retry_valid[host_entry])
+  else $error("fresh read asked for without a free retry entry");
+
+  retry_request_of_held_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_lock_state != LK_IDLE && host_from_retry |-> retry_valid[host_entry])
+  else $error("retry request for empty entry %0d", host_entry);
+
+  // No lock request after the freeze
+  no_request_in_freeze :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pw_freeze && !(rd_rl_valid && !rl_rd_ready) |=> !(rd_rl_valid && !rd_rl_unlock))
+  else $error("lock request made after the freeze");
+
+  // Stepped-aside reads
+  c_stepped_aside_then_granted :
+  cover property (@(posedge clk) disable iff (!rst_n) step_aside ##[1:$] retry_granted);
+  c_fresh_passes_stepped_aside :
+  cover property (@(posedge clk) disable iff (!rst_n) grant_host && !host_from_retry && |retry_valid);
+  c_retry_full_reads_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) &retry_valid && host_valid);
 
   /* verilator lint_on SYNCASYNCNET */
 

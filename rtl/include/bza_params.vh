@@ -25,6 +25,7 @@ localparam integer BZA_ROWLIST_W = BZA_GROUPS * BZA_ROW_W;
 // Range lock tables
 localparam integer BZA_RLOCKS = 8;
 localparam integer BZA_RLOCK_W = 3;
+localparam integer BZA_READ_RETRY = 4;
 localparam integer BZA_WINDOWS = 8;
 localparam integer BZA_WIN_W = 3;
 

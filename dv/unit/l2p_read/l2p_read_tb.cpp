@@ -6,6 +6,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
+#include <functional>
 #include <map>
 #include <memory>
 #include <random>
@@ -19,11 +20,16 @@
 namespace {
 
 constexpr int kLocks = 8;
+constexpr int kRetry = 4;
 constexpr uint32_t kOkay = 0;
 constexpr uint32_t kSlvErr = 2;
 constexpr uint32_t kStatusOk = 0;
 constexpr uint32_t kStatusReadError = 2;
 constexpr uint32_t kUnmapped = 0xFFFFFFFFu;
+constexpr uint64_t kForever = ~uint64_t(0);
+constexpr uint64_t kReadBound = 300;
+constexpr uint64_t kRetryBound = 64;
+constexpr uint32_t kHotChunks[] = {17, 18, 301, 302, 1999, 2000, 4000, 4001};
 
 uint64_t mix(uint64_t x) {
   x ^= x >> 33;
@@ -52,13 +58,24 @@ struct Range {
     uint64_t m = ((uint64_t(1) << count) - 1) << offset();
     return uint32_t(m);
   }
+  bool overlaps(const Range& other) const {
+    return chunk() == other.chunk() && (mask() & other.mask()) != 0;
+  }
 };
+
+Range range_in(uint32_t chunk, int offset, int count) {
+  Range r;
+  r.lpn = (chunk << 5) | uint32_t(offset);
+  r.count = count;
+  return r;
+}
 
 struct Job {
   bool host = false;
   int slot = 0;        // prefetch
   int rows[8] = {};    // prefetch
   uint32_t tag = 0;    // host
+  uint64_t order = 0;  // host, acceptance order
   Range range;
   int lock = -1;
   int beats_seen = 0;
@@ -74,6 +91,19 @@ struct Beat {
   uint64_t due;
 };
 
+// Source of a host lock request, the queue head or one retry entry
+struct Choice {
+  bool any = false;
+  bool retry = false;
+  int entry = 0;
+};
+
+// Range that the range lock denies to host reads, as a DURABLE or APPLYING write would
+struct Block {
+  Range range;
+  uint64_t until;
+};
+
 class Bench {
  public:
   Bench(uint64_t seed, int argc, char** argv) : rng_(seed) {
@@ -86,24 +116,13 @@ class Bench {
   }
 
   int run(uint64_t cycles) {
-    reset(5);
-    for (uint64_t n = 0; n < cycles && !report_.stopped(); n++) {
-      uint64_t phase = n % 8000;
-      freeze_ = (phase >= 6000 && phase < 6600);
-      if (phase == 6600) {
-        report_.note("reset after a freeze in mid-traffic");
-        reset(1 + rng_() % 3);
-      }
-      step();
-      if (n % 4000 == 0)
-        report_.note("%d prefetches, %d host reads, %d completion beats", prefetches_done_,
-                     reads_done_, cpl_beats_);
-    }
-    drain();
-    report_.note("%d prefetches and %d host reads checked (%d with errors), %d denials", prefetches_done_,
-                 reads_done_, error_reads_, denials_);
-    if (prefetches_done_ < 300 || reads_done_ < 300) report_.fail("too little traffic finished");
-    if (error_reads_ == 0 || denials_ == 0) report_.fail("errors or denials not exercised");
+    case_step_aside();
+    case_full_buffer();
+    case_retry_on_clear();
+    case_lock_exhaustion();
+    case_freeze_waiting();
+    case_reset_waiting();
+    if (!report_.stopped()) run_random(cycles);
     return report_.failed() ? 1 : 0;
   }
 
@@ -117,14 +136,33 @@ class Bench {
   bool freeze_seen_ = false;
   bool stop_new_ = false;
 
+  // Traffic knobs
+  bool random_reads_ = false;
+  bool random_prefetches_ = false;
+  bool random_blocks_ = false;
+  bool stall_window_ = false;
+  bool mem_hold_ = false;
+  int deny_percent_ = 0;
+
   // Sources
-  std::deque<Job> pf_waiting_;    // broadcast, lock not granted
-  std::deque<Job> host_waiting_;  // accepted, lock not granted
+  std::deque<Job> pf_waiting_;  // broadcast, lock not granted
+  std::deque<Job> script_;      // directed reads still to offer
   bool host_valid_ = false;
   Job host_offer_;
   std::set<int> slots_busy_;
   std::set<int> rows_busy_;
   uint32_t next_tag_ = 1;
+  uint64_t next_order_ = 0;
+
+  // Host reads waiting for a lock, in the input queue or stepped aside
+  std::deque<Job> host_fifo_;
+  Job retry_[kRetry];
+  bool retry_valid_[kRetry] = {};
+  int retry_next_ = 0;
+  bool last_retry_ = false;
+  Choice predicted_;
+  Choice host_req_;
+  bool host_answered_ = false;
 
   // Range lock model
   bool lock_held_[kLocks] = {};
@@ -138,23 +176,37 @@ class Bench {
   std::deque<Answer> answers_;
   bool last_req_valid_ = false;
   bool last_req_taken_ = false;
+  std::vector<Block> blocked_;
+  int64_t clear_on_retry_tag_ = -1;
+  int64_t clear_after_deny_tag_ = -1;
+  uint64_t cleared_at_ = 0;
 
   // Memory port model
   bool ar_ready_ = false;
   std::vector<Beat> beats_;
-  uint64_t last_beat_due_ = 0;
 
   // Completions
   std::deque<Job> cpl_expect_;
   int cpl_beat_ = 0;
   std::deque<uint32_t> err_expect_;
   bool cpl_ready_ = false;
+  std::map<uint64_t, uint32_t> open_reads_;  // acceptance order to tag
+  std::map<uint32_t, uint64_t> accepted_at_;
+  std::map<uint32_t, uint64_t> granted_at_;
+  std::map<uint32_t, uint64_t> done_at_;
+  int64_t asked_tag_ = -1;
 
   int prefetches_done_ = 0;
   int reads_done_ = 0;
   int error_reads_ = 0;
   int cpl_beats_ = 0;
   int denials_ = 0;
+  int step_asides_ = 0;
+  int retries_granted_ = 0;
+  int passes_ = 0;
+  int host_requests_ = 0;
+  int full_cycles_ = 0;
+  bool in_ready_low_seen_ = false;
 
   bool chance(int percent) { return int(rng_() % 100) < percent; }
 
@@ -166,9 +218,41 @@ class Bench {
     return r;
   }
 
+  Range random_host_range() {
+    Range r = random_range();
+    if (random_blocks_ && chance(35)) r.lpn = (kHotChunks[rng_() % 8] << 5) | (r.lpn & 31);
+    return r;
+  }
+
+  int retry_held() const { return int(std::count(retry_valid_, retry_valid_ + kRetry, true)); }
+
+  bool blocked(const Range& r) const {
+    return std::any_of(blocked_.begin(), blocked_.end(), [&](const Block& b) { return b.range.overlaps(r); });
+  }
+
+  bool done(uint32_t tag) const { return done_at_.count(tag) != 0; }
+
+  // Pick the source of the next host lock request
+  Choice choose() const {
+    Choice c;
+    int held = retry_held();
+    bool fresh = !host_fifo_.empty() && held < kRetry;
+    if (!fresh && held == 0) return c;
+    c.any = true;
+    c.retry = held > 0 && (!fresh || !last_retry_);
+    for (int k = 0; k < kRetry; k++) {
+      int e = c.retry ? (retry_next_ + k) % kRetry : k;
+      if (retry_valid_[e] == c.retry) {
+        c.entry = e;
+        break;
+      }
+    }
+    return c;
+  }
+
   void clear_models() {
     pf_waiting_.clear();
-    host_waiting_.clear();
+    host_fifo_.clear();
     host_valid_ = false;
     slots_busy_.clear();
     rows_busy_.clear();
@@ -176,15 +260,21 @@ class Bench {
       lock_held_[i] = false;
       lock_read_[i] = false;
     }
+    for (int e = 0; e < kRetry; e++) retry_valid_[e] = false;
+    retry_next_ = 0;
+    last_retry_ = false;
+    predicted_ = Choice();
+    host_req_ = Choice();
+    host_answered_ = false;
     answers_.clear();
     beats_.clear();
     cpl_expect_.clear();
     cpl_beat_ = 0;
     err_expect_.clear();
+    open_reads_.clear();
     last_req_valid_ = false;
     last_req_taken_ = false;
     freeze_seen_ = false;
-    last_beat_due_ = 0;
   }
 
   // Assert reset with a falling edge, so the asynchronous reset fires even from a
@@ -222,10 +312,22 @@ class Bench {
   void drive() {
     dut_->pw_freeze = freeze_;
     dut_->cr_l2p_base = base_;
+    host_answered_ = false;
+
+    // Expire blocks and start new ones on the hot chunks
+    blocked_.erase(std::remove_if(blocked_.begin(), blocked_.end(),
+                                  [&](const Block& b) { return b.until <= report_.cycle; }),
+                   blocked_.end());
+    if (random_blocks_ && blocked_.size() < 3 && chance(2)) {
+      Range r = random_range();
+      r.lpn = (kHotChunks[rng_() % 8] << 5) | (r.lpn & 31);
+      blocked_.push_back({r, report_.cycle + 50 + rng_() % 400});
+    }
 
     // Prefetch job broadcast, only with queue room as the intake does
     dut_->in_alloc_valid = 0;
-    if (!stop_new_ && !freeze_ && dut_->rd_pf_ready && slots_busy_.size() < 40 && chance(15)) {
+    if (random_prefetches_ && !stop_new_ && !freeze_ && dut_->rd_pf_ready && slots_busy_.size() < 40 &&
+        chance(15)) {
       Job j;
       j.range = random_range();
       do {
@@ -253,10 +355,14 @@ class Bench {
     }
 
     // Host read stream, held until taken
-    if (!host_valid_ && !stop_new_ && chance(20)) {
+    if (!host_valid_ && !script_.empty()) {
+      host_offer_ = script_.front();
+      script_.pop_front();
+      host_valid_ = true;
+    } else if (!host_valid_ && random_reads_ && !stop_new_ && chance(20)) {
       host_offer_ = Job();
       host_offer_.host = true;
-      host_offer_.range = random_range();
+      host_offer_.range = random_host_range();
       host_offer_.tag = next_tag_++ & 0xFFFF;
       host_valid_ = true;
     }
@@ -272,29 +378,14 @@ class Bench {
     if (!answers_.empty() && answers_.front().due == report_.cycle) {
       Answer a = answers_.front();
       answers_.pop_front();
-      std::deque<Job>& q = a.host ? host_waiting_ : pf_waiting_;
-      std::vector<int> free_locks;
-      for (int i = 0; i < kLocks; i++)
-        if (!lock_held_[i]) free_locks.push_back(i);
-      bool grant = !free_locks.empty() && chance(75) && !q.empty();
-      dut_->rl_rd_rsp_valid = 1;
-      dut_->rl_rd_rsp_grant = grant;
-      dut_->rl_rd_rsp_lock = grant ? free_locks[rng_() % free_locks.size()] : rng_() % kLocks;
-      if (grant) {
-        int lock = dut_->rl_rd_rsp_lock;
-        Job j = q.front();
-        q.pop_front();
-        j.lock = lock;
-        lock_held_[lock] = true;
-        lock_read_[lock] = false;
-        lock_job_[lock] = j;
-      } else {
-        denials_++;
-      }
+      if (a.host)
+        answer_host();
+      else
+        answer_prefetch();
     }
 
     // Memory port
-    ar_ready_ = chance(70);
+    ar_ready_ = !mem_hold_ && chance(70);
     dut_->ax_rd_ar_ready = ar_ready_;
     dut_->ax_rd_r_valid = 0;
     std::vector<int> due;
@@ -331,26 +422,139 @@ class Bench {
       }
     }
 
-    // Stall the completion port for a while in every window, so finished reads
-    // wait in the buffer while their locks are granted again.
+    // Stall the completion port for a while in every window of the random run,
+    // so finished reads wait in the buffer while their locks are granted again.
     uint64_t phase = report_.cycle % 8000;
-    cpl_ready_ = (phase >= 2000 && phase < 2500) ? false : chance(70);
+    cpl_ready_ = (stall_window_ && phase >= 2000 && phase < 2500) ? false : chance(70);
     dut_->ca_rd_cpl_ready = cpl_ready_;
   }
 
-  void sample() {
-    // Host read handshake
-    if (dut_->in_rd_valid && dut_->rd_in_ready) {
-      host_waiting_.push_back(host_offer_);
-      host_valid_ = false;
+  std::vector<int> free_locks() const {
+    std::vector<int> locks;
+    for (int i = 0; i < kLocks; i++)
+      if (!lock_held_[i]) locks.push_back(i);
+    return locks;
+  }
+
+  void grant_lock(int lock, const Job& j) {
+    dut_->rl_rd_rsp_valid = 1;
+    dut_->rl_rd_rsp_grant = 1;
+    dut_->rl_rd_rsp_lock = lock;
+    lock_held_[lock] = true;
+    lock_read_[lock] = false;
+    lock_job_[lock] = j;
+    lock_job_[lock].lock = lock;
+  }
+
+  void deny_lock() {
+    dut_->rl_rd_rsp_valid = 1;
+    dut_->rl_rd_rsp_grant = 0;
+    dut_->rl_rd_rsp_lock = rng_() % kLocks;
+    denials_++;
+  }
+
+  void answer_prefetch() {
+    std::vector<int> locks = free_locks();
+    if (pf_waiting_.empty()) {
+      report_.fail("prefetch lock answer with no prefetch waiting");
+      deny_lock();
+      return;
+    }
+    if (!locks.empty() && chance(75)) {
+      grant_lock(locks[rng_() % locks.size()], pf_waiting_.front());
+      pf_waiting_.pop_front();
+    } else {
+      deny_lock();
+    }
+  }
+
+  void answer_host() {
+    host_answered_ = true;
+    Choice req = host_req_;
+    host_req_ = Choice();
+    if (!req.any || (!req.retry && host_fifo_.empty())) {
+      report_.fail("host lock answer with no host request in flight");
+      deny_lock();
+      return;
+    }
+    Job& j = req.retry ? retry_[req.entry] : host_fifo_.front();
+    std::vector<int> locks = free_locks();
+    if (locks.empty()) report_.fail("host lock request for tag %u made with every read lock held", j.tag);
+
+    // Clear the blocking range in the cycle this retry is answered
+    if (req.retry && clear_on_retry_tag_ == int64_t(j.tag)) {
+      blocked_.clear();
+      cleared_at_ = report_.cycle;
+      clear_on_retry_tag_ = -1;
     }
 
+    if (!locks.empty() && !blocked(j.range) && !chance(deny_percent_)) {
+      granted_at_[j.tag] = report_.cycle;
+      grant_lock(locks[rng_() % locks.size()], j);
+      if (req.retry) {
+        retry_valid_[req.entry] = false;
+        retries_granted_++;
+      } else {
+        host_fifo_.pop_front();
+      }
+      return;
+    }
+
+    deny_lock();
+    if (req.retry) {
+      if (clear_after_deny_tag_ == int64_t(j.tag)) {
+        blocked_.clear();
+        cleared_at_ = report_.cycle;
+        clear_after_deny_tag_ = -1;
+      }
+      return;
+    }
+    if (retry_valid_[req.entry]) report_.fail("model: retry entry %d taken twice", req.entry);
+    retry_[req.entry] = j;
+    retry_valid_[req.entry] = true;
+    host_fifo_.pop_front();
+    step_asides_++;
+  }
+
+  void sample() {
     // Lock requests and unlocks
     bool new_request = dut_->rd_rl_valid && !dut_->rd_rl_unlock && (!last_req_valid_ || last_req_taken_);
     if (new_request && freeze_seen_) report_.fail("lock request started during a freeze");
+    if (new_request && dut_->rd_rl_class == 0) {
+      const Job* j = nullptr;
+      if (!predicted_.any) {
+        report_.fail("host lock request with no host read to ask for");
+      } else {
+        j = predicted_.retry ? &retry_[predicted_.entry] : &host_fifo_.front();
+        host_req_ = predicted_;
+        last_retry_ = predicted_.retry;
+        if (predicted_.retry) retry_next_ = (predicted_.entry + 1) % kRetry;
+      }
+      if (j && (dut_->rd_rl_chunk != j->range.chunk() || dut_->rd_rl_mask != j->range.mask()))
+        report_.fail("host lock request chunk %x mask %08x, expected %s %d tag %u: %x %08x", dut_->rd_rl_chunk,
+                     dut_->rd_rl_mask, predicted_.retry ? "retry entry" : "queue head", predicted_.entry,
+                     j->tag, j->range.chunk(), j->range.mask());
+      if (j) asked_tag_ = j->tag;
+      host_requests_++;
+    }
     last_req_valid_ = dut_->rd_rl_valid && !dut_->rd_rl_unlock;
     last_req_taken_ = rl_ready_;
     freeze_seen_ = freeze_;
+
+    // Predict the source of a host request loaded in this cycle
+    predicted_ = (!host_req_.any && !host_answered_ && !freeze_) ? choose() : Choice();
+    if (retry_held() == kRetry && !host_fifo_.empty()) full_cycles_++;
+
+    // Host read handshake
+    if (dut_->in_rd_valid && !dut_->rd_in_ready) in_ready_low_seen_ = true;
+    if (dut_->in_rd_valid && dut_->rd_in_ready) {
+      host_offer_.order = next_order_++;
+      host_fifo_.push_back(host_offer_);
+      open_reads_[host_offer_.order] = host_offer_.tag;
+      accepted_at_[host_offer_.tag] = report_.cycle;
+      host_valid_ = false;
+    }
+
     if (dut_->rd_rl_valid && rl_ready_) {
       if (dut_->rd_rl_unlock) {
         int lock = dut_->rd_rl_lock;
@@ -363,10 +567,10 @@ class Bench {
             report_.fail("unlock of lock %d has the wrong class", lock);
           if (j.beats_seen != groups) report_.fail("lock %d unlocked before its last beat", lock);
           if (!j.host) {
-            if (dut_->rd_rl_slot != j.slot) report_.fail("prefetch unlock names slot %d, expected %d", dut_->rd_rl_slot, j.slot);
+            if (dut_->rd_rl_slot != j.slot)
+              report_.fail("prefetch unlock names slot %d, expected %d", dut_->rd_rl_slot, j.slot);
             if (j.rows_written != groups)
-              report_.fail("prefetch of slot %d unlocked after %d of %d rows", j.slot,
-                           j.rows_written, groups);
+              report_.fail("prefetch of slot %d unlocked after %d of %d rows", j.slot, j.rows_written, groups);
             for (int g = 0; g < 8; g++) rows_busy_.erase(j.rows[g]);
             slots_busy_.erase(j.slot);
             prefetches_done_++;
@@ -375,15 +579,16 @@ class Bench {
         }
       } else {
         bool host = (dut_->rd_rl_class == 0);
-        std::deque<Job>& q = host ? host_waiting_ : pf_waiting_;
-        if (q.empty()) {
-          report_.fail("lock request of class %d with nothing waiting", dut_->rd_rl_class);
-        } else {
-          const Job& j = q.front();
-          if (dut_->rd_rl_chunk != j.range.chunk() || dut_->rd_rl_mask != j.range.mask())
-            report_.fail("lock request chunk %x mask %08x, expected %x %08x", dut_->rd_rl_chunk,
-                         dut_->rd_rl_mask, j.range.chunk(), j.range.mask());
-          if (!host && dut_->rd_rl_slot != j.slot) report_.fail("prefetch lock request names slot %d", dut_->rd_rl_slot);
+        if (!host) {
+          if (pf_waiting_.empty()) {
+            report_.fail("prefetch lock request with nothing waiting");
+          } else {
+            const Job& j = pf_waiting_.front();
+            if (dut_->rd_rl_chunk != j.range.chunk() || dut_->rd_rl_mask != j.range.mask())
+              report_.fail("prefetch lock request chunk %x mask %08x, expected %x %08x", dut_->rd_rl_chunk,
+                           dut_->rd_rl_mask, j.range.chunk(), j.range.mask());
+            if (dut_->rd_rl_slot != j.slot) report_.fail("prefetch lock request names slot %d", dut_->rd_rl_slot);
+          }
         }
         answers_.push_back({report_.cycle + 2, host});
       }
@@ -400,9 +605,8 @@ class Bench {
         uint64_t addr = base_ + 128ull * j.range.chunk() + 16ull * j.range.first_group();
         int len = j.range.last_group() - j.range.first_group();
         if (dut_->rd_ar_addr != addr || dut_->rd_ar_len != uint32_t(len))
-          report_.fail("AR address %llx length %d, expected %llx %d",
-                       (unsigned long long)dut_->rd_ar_addr, dut_->rd_ar_len,
-                       (unsigned long long)addr, len);
+          report_.fail("AR address %llx length %d, expected %llx %d", (unsigned long long)dut_->rd_ar_addr,
+                       dut_->rd_ar_len, (unsigned long long)addr, len);
         uint64_t due = report_.cycle + 10 + rng_() % 60;
         for (int b = 0; b <= len; b++) beats_.push_back({lock, b, len, addr + 16 * b, due + b});
       }
@@ -467,6 +671,13 @@ class Bench {
         }
         cpl_beats_++;
         if (last) {
+          for (int e = 0; e < kRetry; e++)
+            if (retry_valid_[e] && retry_[e].order < j.order) {
+              passes_++;
+              break;
+            }
+          open_reads_.erase(j.order);
+          done_at_[j.tag] = report_.cycle;
           cpl_expect_.pop_front();
           cpl_beat_ = 0;
           reads_done_++;
@@ -490,13 +701,243 @@ class Bench {
     report_.cycle++;
   }
 
+  bool wait_for(const std::function<bool()>& condition, int limit) {
+    for (int n = 0; n < limit && !condition(); n++) step();
+    return condition();
+  }
+
+  // Start a directed case from reset with no background traffic
+  void begin_case(const char* name) {
+    report_.note("case %s", name);
+    random_reads_ = false;
+    random_prefetches_ = false;
+    random_blocks_ = false;
+    stall_window_ = false;
+    mem_hold_ = false;
+    freeze_ = false;
+    stop_new_ = false;
+    deny_percent_ = 0;
+    blocked_.clear();
+    script_.clear();
+    clear_on_retry_tag_ = -1;
+    clear_after_deny_tag_ = -1;
+    step_asides_ = 0;
+    in_ready_low_seen_ = false;
+    reset(1 + rng_() % 3);
+  }
+
+  uint32_t offer(const Range& r) {
+    Job j;
+    j.host = true;
+    j.range = r;
+    j.tag = next_tag_++ & 0xFFFF;
+    script_.push_back(j);
+    return j.tag;
+  }
+
+  void block(const Range& r) { blocked_.push_back({r, kForever}); }
+
+  bool all_done(const std::vector<uint32_t>& tags) const {
+    return std::all_of(tags.begin(), tags.end(), [&](uint32_t t) { return done(t); });
+  }
+
+  // Check that every read is back and no lock is left behind
+  void expect_idle(const char* name) {
+    if (!wait_for([&] { return open_reads_.empty() && pf_waiting_.empty() && script_.empty() && !host_valid_; },
+                  3000))
+      report_.fail("%s: %zu reads still open", name, open_reads_.size());
+    for (int n = 0; n < 200; n++) step();
+    for (int l = 0; l < kLocks; l++)
+      if (lock_held_[l]) report_.fail("%s: lock %d still held", name, l);
+  }
+
+  // A denied read steps aside and reads of other ranges pass it
+  void case_step_aside() {
+    begin_case("step aside");
+    uint32_t chunk = 100 + rng_() % 100;
+    Range held = range_in(chunk, 4, 12);
+    block(held);
+    uint32_t first = offer(held);
+    std::vector<uint32_t> others;
+    for (int i = 0; i < 5; i++) others.push_back(offer(range_in(chunk + 1 + i, int(rng_() % 16), 1 + rng_() % 16)));
+    others.push_back(offer(range_in(chunk, 20, 8)));
+    uint32_t overlap = offer(range_in(chunk, 8, 2));
+    if (!wait_for([&] { return all_done(others); }, 2000)) report_.fail("step aside: reads of clear ranges held");
+    uint64_t worst = 0;
+    for (uint32_t t : others)
+      if (done(t)) worst = std::max(worst, done_at_[t] - accepted_at_[t]);
+    report_.note("step aside: worst read of a clear range took %llu cycles", (unsigned long long)worst);
+    if (worst > kReadBound) report_.fail("step aside: a read of a clear range took %llu cycles", (unsigned long long)worst);
+    for (int n = 0; n < 300; n++) step();
+    if (done(first) || done(overlap)) report_.fail("step aside: a read of the blocked range completed");
+    if (step_asides_ < 2) report_.fail("step aside: %d reads stepped aside, expected 2", step_asides_);
+    blocked_.clear();
+    if (!wait_for([&] { return done(first) && done(overlap); }, 1000))
+      report_.fail("step aside: stepped-aside reads not granted after the range cleared");
+    expect_idle("step aside");
+  }
+
+  // Four reads fill the retry buffer and later reads wait in order
+  void case_full_buffer() {
+    begin_case("full retry buffer");
+    uint32_t chunk = 300 + rng_() % 100;
+    block(range_in(chunk, 0, 32));
+    std::vector<uint32_t> tags;
+    for (int i = 0; i < kRetry + 1; i++) tags.push_back(offer(range_in(chunk, 6 * i, 2 + i)));
+    tags.push_back(offer(range_in(chunk + 1, 0, 4)));
+    tags.push_back(offer(range_in(chunk + 2, 0, 4)));
+    tags.push_back(offer(range_in(chunk + 3, 0, 4)));
+    for (int n = 0; n < 800; n++) step();
+    if (retry_held() != kRetry) report_.fail("full retry buffer: model holds %d stepped-aside reads", retry_held());
+    if (step_asides_ != kRetry) report_.fail("full retry buffer: %d reads stepped aside", step_asides_);
+    if (count_done(tags) != 0) report_.fail("full retry buffer: a read completed past the full buffer");
+    if (!in_ready_low_seen_) report_.fail("full retry buffer: the read stream was never held off");
+    blocked_.clear();
+    if (!wait_for([&] { return all_done(tags); }, 2000)) report_.fail("full retry buffer: reads lost after release");
+    expect_idle("full retry buffer");
+  }
+
+  int count_done(const std::vector<uint32_t>& tags) const {
+    return int(std::count_if(tags.begin(), tags.end(), [&](uint32_t t) { return done(t); }));
+  }
+
+  // A retry answered in the cycle its range clears is granted, and a retry
+  // soon after a clear comes without back-off
+  void case_retry_on_clear() {
+    begin_case("retry as the range clears");
+    uint32_t chunk = 500 + rng_() % 100;
+    block(range_in(chunk, 0, 32));
+    uint32_t tag = offer(range_in(chunk, 3, 9));
+    if (!wait_for([&] { return retry_held() == 1; }, 500)) report_.fail("retry on clear: read did not step aside");
+    for (int n = 0; n < 60; n++) step();
+    clear_on_retry_tag_ = tag;
+    if (!wait_for([&] { return granted_at_.count(tag) != 0; }, 500)) report_.fail("retry on clear: never granted");
+    if (granted_at_.count(tag) && granted_at_[tag] != cleared_at_)
+      report_.fail("retry on clear: granted at %llu, range cleared at %llu", (unsigned long long)granted_at_[tag],
+                   (unsigned long long)cleared_at_);
+
+    block(range_in(chunk, 0, 32));
+    uint32_t second = offer(range_in(chunk, 16, 16));
+    if (!wait_for([&] { return retry_held() == 1; }, 500)) report_.fail("retry on clear: second read did not step aside");
+    for (int n = 0; n < 40; n++) step();
+    clear_after_deny_tag_ = second;
+    if (!wait_for([&] { return granted_at_.count(second) != 0; }, 500)) {
+      report_.fail("retry on clear: second read never granted");
+    } else {
+      uint64_t wait = granted_at_[second] - cleared_at_;
+      report_.note("retry on clear: granted %llu cycles after the range cleared", (unsigned long long)wait);
+      if (wait > kRetryBound) report_.fail("retry on clear: retry took %llu cycles", (unsigned long long)wait);
+    }
+    expect_idle("retry on clear");
+  }
+
+  // With every read lock held, host reads wait for a lock instead of stepping aside
+  void case_lock_exhaustion() {
+    begin_case("every read lock held");
+    mem_hold_ = true;
+    std::vector<uint32_t> tags;
+    for (int i = 0; i < kLocks + 3; i++) tags.push_back(offer(range_in(700 + i, 0, 1 + rng_() % 32)));
+    if (!wait_for([&] { return free_locks().empty(); }, 1000)) report_.fail("lock exhaustion: locks never all held");
+    int asked = host_requests_;
+    for (int n = 0; n < 300; n++) step();
+    if (host_requests_ != asked) report_.fail("lock exhaustion: %d host requests with every lock held", host_requests_ - asked);
+    mem_hold_ = false;
+    if (!wait_for([&] { return all_done(tags); }, 3000)) report_.fail("lock exhaustion: reads lost");
+    if (step_asides_ != 0) report_.fail("lock exhaustion: %d reads stepped aside with no conflict", step_asides_);
+    expect_idle("lock exhaustion");
+  }
+
+  // After the freeze no read is asked for, and granted reads finish
+  void case_freeze_waiting() {
+    begin_case("freeze with reads waiting");
+    uint32_t chunk = 900 + rng_() % 100;
+    block(range_in(chunk, 0, 32));
+    std::vector<uint32_t> held = {offer(range_in(chunk, 0, 4)), offer(range_in(chunk, 8, 4))};
+    if (!wait_for([&] { return retry_held() == 2; }, 500)) report_.fail("freeze: reads did not step aside");
+    mem_hold_ = true;
+    uint32_t granted = offer(range_in(chunk + 1, 0, 16));
+    if (!wait_for([&] { return granted_at_.count(granted) != 0; }, 500)) report_.fail("freeze: clear read not granted");
+    uint32_t late = offer(range_in(chunk, 16, 4));
+    if (!wait_for([&] { return asked_tag_ == int64_t(late); }, 500)) report_.fail("freeze: late read not asked for");
+    freeze_ = true;
+    uint32_t queued = offer(range_in(chunk + 2, 0, 4));
+    for (int n = 0; n < 20; n++) step();
+    mem_hold_ = false;
+    blocked_.clear();
+    if (!wait_for([&] { return done(granted); }, 1000)) report_.fail("freeze: granted read did not finish");
+    for (int n = 0; n < 500; n++) step();
+    if (retry_held() != 3) report_.fail("freeze: model holds %d stepped-aside reads, expected 3", retry_held());
+    for (uint32_t t : {held[0], held[1], late, queued})
+      if (done(t)) report_.fail("freeze: read %u completed after the freeze", t);
+    freeze_ = false;
+    reset(2);
+    std::vector<uint32_t> after;
+    for (int i = 0; i < 4; i++) after.push_back(offer(range_in(chunk, 8 * i, 8)));
+    if (!wait_for([&] { return all_done(after); }, 2000)) report_.fail("freeze: reads after reset lost");
+    expect_idle("freeze");
+  }
+
+  // Reset empties the retry buffer in mid-traffic
+  void case_reset_waiting() {
+    begin_case("reset with reads waiting");
+    uint32_t chunk = 1100 + rng_() % 100;
+    block(range_in(chunk, 0, 32));
+    random_reads_ = true;
+    random_prefetches_ = true;
+    for (int i = 0; i < kRetry + 2; i++) offer(range_in(chunk, 5 * i, 3));
+    if (!wait_for([&] { return retry_held() == kRetry; }, 2000)) report_.fail("reset: retry buffer never filled");
+    for (int n = 0; n < 100; n++) step();
+    reset(1 + rng_() % 3);
+    blocked_.clear();
+    random_reads_ = false;
+    random_prefetches_ = false;
+    std::vector<uint32_t> after;
+    for (int i = 0; i < 6; i++) after.push_back(offer(range_in(chunk, 5 * i, 3)));
+    if (!wait_for([&] { return all_done(after); }, 2000)) report_.fail("reset: reads after reset lost");
+    expect_idle("reset");
+  }
+
+  void run_random(uint64_t cycles) {
+    begin_case("random traffic");
+    random_reads_ = true;
+    random_prefetches_ = true;
+    random_blocks_ = true;
+    stall_window_ = true;
+    deny_percent_ = 10;
+    prefetches_done_ = reads_done_ = error_reads_ = cpl_beats_ = denials_ = 0;
+    retries_granted_ = passes_ = full_cycles_ = 0;
+    for (uint64_t n = 0; n < cycles && !report_.stopped(); n++) {
+      uint64_t phase = n % 8000;
+      freeze_ = (phase >= 6000 && phase < 6600);
+      if (phase == 6600) {
+        report_.note("reset after a freeze in mid-traffic");
+        reset(1 + rng_() % 3);
+      }
+      step();
+      if (n % 4000 == 0)
+        report_.note("%d prefetches, %d host reads, %d completion beats", prefetches_done_, reads_done_, cpl_beats_);
+    }
+    drain();
+    report_.note("%d prefetches and %d host reads checked (%d with errors), %d denials", prefetches_done_, reads_done_,
+                 error_reads_, denials_);
+    report_.note("%d reads stepped aside, %d retries granted, %d reads passed a stepped-aside read, "
+                 "%d cycles with the buffer full",
+                 step_asides_, retries_granted_, passes_, full_cycles_);
+    if (prefetches_done_ < 300 || reads_done_ < 300) report_.fail("too little traffic finished");
+    if (error_reads_ == 0 || denials_ == 0) report_.fail("errors or denials not exercised");
+    if (step_asides_ == 0 || retries_granted_ == 0 || passes_ == 0 || full_cycles_ == 0)
+      report_.fail("stepped-aside reads, overtaking or a full retry buffer not exercised");
+  }
+
   void drain() {
     stop_new_ = true;
     freeze_ = false;
+    random_blocks_ = false;
+    blocked_.clear();
     for (int n = 0; n < 4000; n++) step();
-    if (!pf_waiting_.empty() || !host_waiting_.empty() || host_valid_)
-      report_.fail("%zu prefetches and %zu reads still wait for a lock", pf_waiting_.size(),
-                   host_waiting_.size());
+    if (!pf_waiting_.empty() || !host_fifo_.empty() || retry_held() != 0 || host_valid_)
+      report_.fail("%zu prefetches and %zu reads still wait for a lock, %d stepped aside", pf_waiting_.size(),
+                   host_fifo_.size(), retry_held());
     for (int l = 0; l < kLocks; l++)
       if (lock_held_[l]) report_.fail("lock %d still held after drain", l);
     if (!cpl_expect_.empty()) report_.fail("%zu completions not posted", cpl_expect_.size());
