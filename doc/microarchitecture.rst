@@ -47,8 +47,23 @@ Module                 Contents
 =====================  ============================================================
 
 Shared wrappers are ``bza_ram_1r1w`` (synchronous read, one read and one write
-port, per-lane write enables), ``bza_fifo`` (valid/ready FIFO with occupancy) and
-``bza_sync`` (two-flop synchronizer).
+port, per-lane write enables), ``bza_fifo`` (valid/ready FIFO with occupancy),
+``bza_reg_slice`` (registered output stage) and ``bza_sync`` (two-flop
+synchronizer).
+
+Output stage
+~~~~~~~~~~~~
+
+The memory port's AR, AW and W channels and the outputs of the completion and
+release arbiters each end in a ``bza_reg_slice`` of their own width. The slice
+holds a main entry, which drives the output, and one skid entry, which takes
+the word that arrives while the main entry waits. Its ready is a register. It
+is low in reset, in the first cycle after reset and while the skid entry is
+full, so the arbiter in front of it never sees the downstream ready
+combinationally. A word taken is shown in the next cycle, and with the
+downstream ready held high the slice takes and gives one word per cycle. The
+data registers are not reset, because each output word is qualified by its
+valid.
 
 Unit interfaces
 ---------------

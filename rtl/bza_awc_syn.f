@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/syn/bza_ram_1r1w.v
 rtl/bza_fifo.v
+rtl/bza_reg_slice.v
 rtl/bza_sync.v
 rtl/bza_intake.v
 rtl/bza_rl_slot_table.v

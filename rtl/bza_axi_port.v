@@ -230,7 +230,7 @@ module bza_axi_port (
   integer i;
 
   // Port enable
-  // Goes high one cycle after reset, so every ready is low in reset.
+  // Goes high one cycle after reset, so RREADY and BREADY are low in reset.
   reg port_en;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -262,9 +262,8 @@ module bza_axi_port (
   // AR round robin
   wire [2:0] ar_req = {rp_ar_valid, ap_ar_valid, rd_ar_valid};
   reg [1:0] ar_last;
-  reg ar_main_valid;
-  reg ar_skid_valid;
-  wire ar_can = port_en && !ar_skid_valid && free_any;
+  wire ar_stage_ready;
+  wire ar_can = ar_stage_ready && free_any;
   reg [2:0] ar_ready;
 
   always @(*) begin
@@ -320,46 +319,31 @@ module bza_axi_port (
 
   wire [AR_BITS-1:0] ar_in = {free_id, ar_addr_sel, ar_len_sel};
 
-  // AR output stage
-  reg [AR_BITS-1:0] ar_main;
-  reg [AR_BITS-1:0] ar_skid;
-  wire ar_main_free = !ar_main_valid || axi_arready;
-
+  // Remember the AR winner
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ar_main_valid <= 1'b0;
-      ar_skid_valid <= 1'b0;
       ar_last <= REQ_RP;
-    end else begin
-      if (ar_main_free) begin
-        if (ar_skid_valid) begin
-          ar_main_valid <= 1'b1;
-          ar_skid_valid <= 1'b0;
-        end else begin
-          ar_main_valid <= ar_fire;
-        end
-      end else if (ar_fire) begin
-        ar_skid_valid <= 1'b1;
-      end
-      if (ar_fire) begin
-        ar_last <= ar_owner;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (ar_main_free) begin
-      if (ar_skid_valid) begin
-        ar_main <= ar_skid;
-      end else if (ar_fire) begin
-        ar_main <= ar_in;
-      end
     end else if (ar_fire) begin
-      ar_skid <= ar_in;
+      ar_last <= ar_owner;
     end
   end
 
-  assign axi_arvalid = ar_main_valid;
+  // AR output stage
+  wire [AR_BITS-1:0] ar_main;
+
+  bza_reg_slice #(
+      .WIDTH(AR_BITS)
+  ) u_ar_slice (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(ar_fire),
+      .in_ready(ar_stage_ready),
+      .in_data(ar_in),
+      .out_valid(axi_arvalid),
+      .out_ready(axi_arready),
+      .out_data(ar_main)
+  );
+
   assign axi_arid = ar_main[AR_BITS-1-:BZA_AXI_ID_W];
   assign axi_araddr = ar_main[BZA_AXI_LEN_W+:BZA_AXI_ADDR_W];
   assign axi_arlen = ar_main[BZA_AXI_LEN_W-1:0];
@@ -492,10 +476,9 @@ module bza_axi_port (
   // Replay writes only while the other two writers are idle, so it takes
   // the lowest priority instead of a turn in the round robin.
   reg aw_last_ap;
-  reg aw_main_valid;
-  reg aw_skid_valid;
+  wire aw_stage_ready;
   reg [4:0] wr_count;
-  wire aw_can = port_en && !aw_skid_valid && (wr_count != WR_LIMIT);
+  wire aw_can = aw_stage_ready && (wr_count != WR_LIMIT);
   wire aw_jw_ready = aw_can && (aw_last_ap || !ap_aw_valid);
   wire aw_ap_ready = aw_can && (!aw_last_ap || !jw_aw_valid);
   wire aw_jw_fire = jw_aw_valid && aw_jw_ready;
@@ -511,48 +494,33 @@ module bza_axi_port (
   wire [AW_BITS-1:0] aw_in = aw_ap_fire ? {WR_AP, ap_aw_addr, ap_aw_len} :
       aw_rp_fire ? {WR_RP, rp_aw_addr, rp_aw_len} : {WR_JW, jw_aw_addr, jw_aw_len};
 
-  // AW output stage
-  reg [AW_BITS-1:0] aw_main;
-  reg [AW_BITS-1:0] aw_skid;
-  wire aw_main_free = !aw_main_valid || axi_awready;
-  wire aw_issue = aw_main_valid && axi_awready;
-  wire [1:0] aw_main_owner = aw_main[AW_BITS-1-:2];
-
+  // Remember the AW winner
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      aw_main_valid <= 1'b0;
-      aw_skid_valid <= 1'b0;
       aw_last_ap <= 1'b1;
-    end else begin
-      if (aw_main_free) begin
-        if (aw_skid_valid) begin
-          aw_main_valid <= 1'b1;
-          aw_skid_valid <= 1'b0;
-        end else begin
-          aw_main_valid <= aw_fire;
-        end
-      end else if (aw_fire) begin
-        aw_skid_valid <= 1'b1;
-      end
-      if (aw_fire) begin
-        aw_last_ap <= aw_ap_fire;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (aw_main_free) begin
-      if (aw_skid_valid) begin
-        aw_main <= aw_skid;
-      end else if (aw_fire) begin
-        aw_main <= aw_in;
-      end
     end else if (aw_fire) begin
-      aw_skid <= aw_in;
+      aw_last_ap <= aw_ap_fire;
     end
   end
 
-  assign axi_awvalid = aw_main_valid;
+  // AW output stage
+  wire [AW_BITS-1:0] aw_main;
+  wire aw_issue = axi_awvalid && axi_awready;
+  wire [1:0] aw_main_owner = aw_main[AW_BITS-1-:2];
+
+  bza_reg_slice #(
+      .WIDTH(AW_BITS)
+  ) u_aw_slice (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(aw_fire),
+      .in_ready(aw_stage_ready),
+      .in_data(aw_in),
+      .out_valid(axi_awvalid),
+      .out_ready(axi_awready),
+      .out_data(aw_main)
+  );
+
   assign axi_awid = (aw_main_owner == WR_AP) ? BZA_AXI_ID_L2P :
       (aw_main_owner == WR_RP) ? BZA_AXI_ID_REPLAY : BZA_AXI_ID_JOURNAL;
   assign axi_awaddr = aw_main[BZA_AXI_LEN_W+:BZA_AXI_ADDR_W];
@@ -587,9 +555,8 @@ module bza_axi_port (
   );
 
   // W selection
-  reg  w_main_valid;
-  reg  w_skid_valid;
-  wire w_can = port_en && !w_skid_valid && word_valid;
+  wire w_stage_ready;
+  wire w_can = w_stage_ready && word_valid;
   assign ax_jw_w_ready = w_can && (word_owner == WR_JW);
   assign ax_ap_w_ready = w_can && (word_owner == WR_AP);
   assign ax_rp_w_ready = w_can && (word_owner == WR_RP);
@@ -601,44 +568,24 @@ module bza_axi_port (
   assign word_pop = w_fire && w_in[0];
 
   // W output stage
-  reg [W_BITS-1:0] w_main;
-  reg [W_BITS-1:0] w_skid;
-  wire w_main_free = !w_main_valid || axi_wready;
+  wire [W_BITS-1:0] w_main;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      w_main_valid <= 1'b0;
-      w_skid_valid <= 1'b0;
-    end else begin
-      if (w_main_free) begin
-        if (w_skid_valid) begin
-          w_main_valid <= 1'b1;
-          w_skid_valid <= 1'b0;
-        end else begin
-          w_main_valid <= w_fire;
-        end
-      end else if (w_fire) begin
-        w_skid_valid <= 1'b1;
-      end
-    end
-  end
+  bza_reg_slice #(
+      .WIDTH(W_BITS)
+  ) u_w_slice (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(w_fire),
+      .in_ready(w_stage_ready),
+      .in_data(w_in),
+      .out_valid(axi_wvalid),
+      .out_ready(axi_wready),
+      .out_data(w_main)
+  );
 
-  always @(posedge clk) begin
-    if (w_main_free) begin
-      if (w_skid_valid) begin
-        w_main <= w_skid;
-      end else if (w_fire) begin
-        w_main <= w_in;
-      end
-    end else if (w_fire) begin
-      w_skid <= w_in;
-    end
-  end
-
-  assign axi_wvalid = w_main_valid;
-  assign axi_wdata  = w_main[W_BITS-1-:BZA_AXI_DATA_W];
-  assign axi_wstrb  = w_main[BZA_AXI_STRB_W:1];
-  assign axi_wlast  = w_main[0];
+  assign axi_wdata = w_main[W_BITS-1-:BZA_AXI_DATA_W];
+  assign axi_wstrb = w_main[BZA_AXI_STRB_W:1];
+  assign axi_wlast = w_main[0];
 
   // B routing
   reg b_jw_valid;

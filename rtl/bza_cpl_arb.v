@@ -64,24 +64,12 @@ module bza_cpl_arb (
   localparam [1:0] SRC_JW = 2'd2;
   localparam integer CPL_BITS = BZA_HTAG_W + 1 + 3 + BZA_ROW_BITS + BZA_LANES + 1;
 
-  // Port enable
-  reg port_en;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      port_en <= 1'b0;
-    end else begin
-      port_en <= 1'b1;
-    end
-  end
-
   // Round robin between runs
   // A reader run keeps the grant from its first beat to its last.
   wire [2:0] req = {jw_cpl_valid, rd_cpl_valid, in_cpl_valid};
   reg [1:0] last_src;
   reg rd_run;
-  reg main_valid;
-  reg skid_valid;
-  wire can = port_en && !skid_valid;
+  wire can;
   reg [2:0] ready;
 
   always @(*) begin
@@ -148,41 +136,21 @@ module bza_cpl_arb (
   end
 
   // Output stage
-  reg [CPL_BITS-1:0] main_beat;
-  reg [CPL_BITS-1:0] skid_beat;
-  wire main_free = !main_valid || cpl_ready;
+  wire [CPL_BITS-1:0] main_beat;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      main_valid <= 1'b0;
-      skid_valid <= 1'b0;
-    end else begin
-      if (main_free) begin
-        if (skid_valid) begin
-          main_valid <= 1'b1;
-          skid_valid <= 1'b0;
-        end else begin
-          main_valid <= fire;
-        end
-      end else if (fire) begin
-        skid_valid <= 1'b1;
-      end
-    end
-  end
+  bza_reg_slice #(
+      .WIDTH(CPL_BITS)
+  ) u_out_slice (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(fire),
+      .in_ready(can),
+      .in_data(beat_in),
+      .out_valid(cpl_valid),
+      .out_ready(cpl_ready),
+      .out_data(main_beat)
+  );
 
-  always @(posedge clk) begin
-    if (main_free) begin
-      if (skid_valid) begin
-        main_beat <= skid_beat;
-      end else if (fire) begin
-        main_beat <= beat_in;
-      end
-    end else if (fire) begin
-      skid_beat <= beat_in;
-    end
-  end
-
-  assign cpl_valid = main_valid;
   assign cpl_tag = main_beat[CPL_BITS-1-:BZA_HTAG_W];
   assign cpl_opcode = main_beat[CPL_BITS-BZA_HTAG_W-1];
   assign cpl_status = main_beat[CPL_BITS-BZA_HTAG_W-2-:3];

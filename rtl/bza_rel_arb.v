@@ -53,23 +53,11 @@ module bza_rel_arb (
 
   localparam integer REL_BITS = BZA_PPA_W + 3 + BZA_SEQ_W;
 
-  // Port enable
-  reg port_en;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      port_en <= 1'b0;
-    end else begin
-      port_en <= 1'b1;
-    end
-  end
-
   // Round robin
   // Replay releases only while the other sources are idle, so it takes the
   // lowest priority.
   reg  last_jw;
-  reg  main_valid;
-  reg  skid_valid;
-  wire can = port_en && !skid_valid;
+  wire can;
   assign ra_ap_rel_ready = can && (last_jw || !jw_rel_valid);
   assign ra_jw_rel_ready = can && (!last_jw || !ap_rel_valid);
   wire ap_fire = ap_rel_valid && ra_ap_rel_ready;
@@ -89,41 +77,21 @@ module bza_rel_arb (
   end
 
   // Output stage
-  reg [REL_BITS-1:0] main_rel;
-  reg [REL_BITS-1:0] skid_rel;
-  wire main_free = !main_valid || rel_ready;
+  wire [REL_BITS-1:0] main_rel;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      main_valid <= 1'b0;
-      skid_valid <= 1'b0;
-    end else begin
-      if (main_free) begin
-        if (skid_valid) begin
-          main_valid <= 1'b1;
-          skid_valid <= 1'b0;
-        end else begin
-          main_valid <= fire;
-        end
-      end else if (fire) begin
-        skid_valid <= 1'b1;
-      end
-    end
-  end
+  bza_reg_slice #(
+      .WIDTH(REL_BITS)
+  ) u_out_slice (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(fire),
+      .in_ready(can),
+      .in_data(rel_in),
+      .out_valid(rel_valid),
+      .out_ready(rel_ready),
+      .out_data(main_rel)
+  );
 
-  always @(posedge clk) begin
-    if (main_free) begin
-      if (skid_valid) begin
-        main_rel <= skid_rel;
-      end else if (fire) begin
-        main_rel <= rel_in;
-      end
-    end else if (fire) begin
-      skid_rel <= rel_in;
-    end
-  end
-
-  assign rel_valid = main_valid;
   assign rel_ppa = main_rel[REL_BITS-1-:BZA_PPA_W];
   assign rel_reason = main_rel[BZA_SEQ_W+:3];
   assign rel_seq = main_rel[BZA_SEQ_W-1:0];

@@ -9,7 +9,8 @@ echo "axi_port: building"
 verilator --cc --exe --build --assert --x-assign unique --x-initial unique \
   -Wno-fatal --Mdir "$build/obj" -j 4 \
   "$root/rtl/lint/bza_awc.vlt" -I"$root/rtl/include" -CFLAGS "-I$root/dv/model" \
-  "$root/rtl/bza_axi_port.v" "$root/rtl/bza_fifo.v" "$root/rtl/checkers/bza_axi_port_chk.sv" \
+  "$root/rtl/bza_axi_port.v" "$root/rtl/bza_fifo.v" "$root/rtl/bza_reg_slice.v" \
+  "$root/rtl/checkers/bza_axi_port_chk.sv" "$root/rtl/checkers/bza_reg_slice_chk.sv" \
   --top-module bza_axi_port "$here/axi_port_tb.cpp" -o axi_port_tb >"$build/build.log" 2>&1 ||
   { cat "$build/build.log"; exit 1; }
 status=0

@@ -9,7 +9,8 @@ echo "rel_arb: building"
 verilator --cc --exe --build --assert --x-assign unique --x-initial unique \
   -Wno-fatal --Mdir "$build/obj" -j 4 \
   "$root/rtl/lint/bza_awc.vlt" -I"$root/rtl/include" -CFLAGS "-I$root/dv/model" \
-  "$root/rtl/bza_rel_arb.v" "$root/rtl/checkers/bza_rel_arb_chk.sv" \
+  "$root/rtl/bza_rel_arb.v" "$root/rtl/bza_reg_slice.v" \
+  "$root/rtl/checkers/bza_rel_arb_chk.sv" "$root/rtl/checkers/bza_reg_slice_chk.sv" \
   --top-module bza_rel_arb "$here/rel_arb_tb.cpp" -o rel_arb_tb >"$build/build.log" 2>&1 ||
   { cat "$build/build.log"; exit 1; }
 status=0
