@@ -221,6 +221,19 @@ formal:
 	@test -x dv/formal/run.sh || { echo "formal: dv/formal/run.sh is missing"; exit 1; }
 	dv/formal/run.sh $(BUILD)/formal
 
+# Simulate the synthesized netlist, outside CI
+# The netlist runs top-level tests in the harness, then leaves reset from
+# unknown state in the four-state simulator, with the platform's RVT cell
+# models and the register-file models.
+GLS_DIR := $(BUILD)/gls
+GLS_CELL_MODELS = $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v) $(PLATFORM_DIR)/verilog/stdcell/empty.v
+
+.PHONY: gls
+gls: synth
+	@test -x dv/gls/run.sh || { echo "gls: dv/gls/run.sh is missing"; exit 1; }
+	GLS_VERILATE="$(GLS_VERILATE)" GLS_SIMULATE="$(GLS_SIMULATE)" CELL_MODELS="$(GLS_CELL_MODELS)" \
+	  dv/gls/run.sh $(GLS_DIR) $(SYNTH_DIR)/$(TOP).v $(MACRO_MODELS)
+
 # Remove the build products
 clean:
 	rm -rf $(BUILD)

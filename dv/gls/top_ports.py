@@ -1,0 +1,135 @@
+#!/usr/bin/env python3
+# Port declarations for the reset testbench
+
+import re
+import sys
+
+CLOCK = "clk"
+RESET = "rst_n"
+IDLE_HIGH = {"power_fail_n"}
+CONTROL_NAMES = {"quiesce_done", "irq", "pready", "pslverr"}
+# Match the bare words, because AXI names run the channel into them (axi_awvalid)
+CONTROL_SUFFIXES = ("valid", "ready")
+
+
+def fail(message):
+    print(f"top_ports: {message}", file=sys.stderr)
+    sys.exit(1)
+
+
+def read_ports(path, top):
+    with open(path) as handle:
+        text = handle.read()
+
+    # Find the port list of the top module
+    header = re.search(r"\bmodule\s+" + re.escape(top) + r"\s*\(([^;]*)\)\s*;", text)
+    if not header:
+        fail(f"no module {top} in {path}")
+    names = [name.strip() for name in header.group(1).split(",") if name.strip()]
+    body = text[header.end():]
+    end = re.search(r"\bendmodule\b", body)
+    body = body[:end.start()] if end else body
+
+    # Read the direction and width of each port
+    ports = {}
+    declaration = re.compile(r"^\s*(input|output|inout)\s+(?:wire\s+|reg\s+)?(?:\[(\d+):(\d+)\]\s*)?([^;]+);",
+                             re.MULTILINE)
+    for match in declaration.finditer(body):
+        direction, msb, lsb, listed = match.groups()
+        width = abs(int(msb) - int(lsb)) + 1 if msb is not None else 1
+        for name in listed.split(","):
+            ports[name.strip()] = (direction, width)
+
+    # Refuse a port list that the declarations do not match
+    missing = [name for name in names if name not in ports]
+    if missing:
+        fail(f"ports without a declaration: {' '.join(missing)}")
+    extra = [name for name in ports if name not in names]
+    if extra:
+        fail(f"declarations outside the port list: {' '.join(extra)}")
+    return [(name, *ports[name]) for name in names]
+
+
+def is_control(name):
+    return name in CONTROL_NAMES or name.endswith(CONTROL_SUFFIXES)
+
+
+def write_include(ports, out):
+    inputs = [(name, width) for name, direction, width in ports if direction == "input"]
+    outputs = [(name, width) for name, direction, width in ports if direction == "output"]
+    inouts = [name for name, direction, _ in ports if direction == "inout"]
+    if inouts:
+        fail(f"inout ports are not supported: {' '.join(inouts)}")
+    input_names = [name for name, _ in inputs]
+    for name in (CLOCK, RESET, *IDLE_HIGH):
+        if name not in input_names:
+            fail(f"input {name} is missing")
+    controls = [(name, width) for name, width in outputs if is_control(name)]
+    output_names = [name for name, _ in outputs]
+    for name in CONTROL_NAMES:
+        if name not in output_names:
+            fail(f"output {name} is missing")
+
+    def packed(width):
+        return f" [{width - 1}:0]" if width > 1 else ""
+
+    lines = [f"// Ports of the design under test, {len(inputs)} inputs and {len(outputs)} outputs", ""]
+
+    # Declare the port signals
+    lines += [f"logic{packed(width)} {name};" for name, width in inputs]
+    lines += [f"wire{packed(width)} {name};" for name, width in outputs]
+    lines.append("")
+    lines.append(f"localparam int CONTROL_OUTPUTS = {len(controls)};")
+    lines.append("localparam string CONTROL_NAMES = \"" + " ".join(name for name, _ in controls) + "\";")
+    lines.append("")
+
+    # Drive every other input to its idle value
+    lines.append("task automatic drive_idle();")
+    for name, width in inputs:
+        if name in (CLOCK, RESET):
+            continue
+        lines.append(f"  {name} = '{1 if name in IDLE_HIGH else 0};")
+    lines.append("endtask")
+    lines.append("")
+
+    # Count and report the unknown control outputs
+    lines.append("task automatic check_controls(input int cycle, input string phase, inout int unknown);")
+    for name, _ in controls:
+        lines.append(f"  if ($isunknown({name})) begin")
+        lines.append("    unknown++;")
+        lines.append(f"    if (unknown <= REPORT_LIMIT) $error(\"cycle %0d %s: {name} is %b\", cycle, phase, {name});")
+        lines.append("  end")
+    lines.append("endtask")
+    lines.append("")
+
+    # Report handshake outputs that are not low in reset
+    lines.append("task automatic check_low_in_reset(input int cycle, input string phase, inout int high);")
+    for name, _ in controls:
+        if not name.endswith(CONTROL_SUFFIXES) and name != "pready":
+            continue
+        lines.append(f"  if ({name} !== 1'b0) begin")
+        lines.append("    high++;")
+        lines.append(f"    if (high <= REPORT_LIMIT) $error(\"cycle %0d %s: {name} is %b in reset\", cycle, phase, {name});")
+        lines.append("  end")
+    lines.append("endtask")
+
+    with open(out, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    return controls
+
+
+def main():
+    if len(sys.argv) != 4:
+        print("usage: top_ports.py NETLIST TOP OUT.svh", file=sys.stderr)
+        sys.exit(2)
+    netlist, top, out = sys.argv[1:]
+    ports = read_ports(netlist, top)
+    controls = write_include(ports, out)
+    if not controls:
+        fail("no control outputs found")
+    print(f"top_ports: {len(ports)} ports, checking {len(controls)} control outputs: "
+          + " ".join(name for name, _ in controls))
+
+
+if __name__ == "__main__":
+    main()
