@@ -38,6 +38,12 @@ else
 VERILATE_COMMAND = verilator
 endif
 
+# Simulate the synthesized netlist
+# The harness is built with the testbench simulator, as make test does. The
+# four-state run turns off the cells' specify blocks, so it has no timing.
+GLS_VERILATE = $(VERILATE_COMMAND)
+GLS_SIMULATE = poppy sim -nospecify
+
 # List the commands CI needs
 CI_TOOL_COMMANDS = gatesyn poppy
 
