@@ -115,8 +115,8 @@ given.
      - The release port carries the record's sequence number, and the
        consumer must not erase or re-grant a released PPA until the
        checkpointed head has passed that record.
-     - specification (Release output); no test reuses a released PPA yet,
-       which the known-issues list records
+     - ``power_ppa_reuse``; ``power_cut_campaign`` on odd seeds, where the
+       flash model grants released PPAs again once the head has passed them
    * - R-2
      - A record torn at a cut is followed by a complete record of the same
        lap. After a later replay writes a shorter record and power fails
@@ -166,5 +166,33 @@ given.
        unlock marks the slot's next user as prefetched.
      - data corruption
      - The rollback of an aborted slot waits for its prefetch to complete.
-     - message-level protocol model; ``fail_abort_outstanding`` aborts with
-       programs outstanding but does not hold the prefetch back
+     - message-level protocol model; ``abort_prefetch_held``
+   * - R-9
+     - Every read lock is held by reads whose data is still on its way. A
+       fresh read of a clear range is denied for want of a lock, steps aside,
+       and fills the retry buffer with reads that had no conflict.
+     - read latency
+     - The reader counts its held locks and asks for a host read only while
+       a lock is free, so a deny means a range conflict.
+     - L2P reader unit test (every lock held)
+   * - R-10
+     - A stepped-aside read of a range that the host keeps writing waits for
+       as long as new overlapping writes become DURABLE, and it is asked
+       again less often than a read at the head of a queue.
+     - read latency
+     - Retry entries are asked whenever no fresh read waits, in round robin.
+       The wait itself is not bounded by the design, because it lasts only
+       while the host's own writes to that range keep coming, and the
+       specification states it.
+     - specification (Ordering and conflicts); ``read_mix``; L2P reader unit
+       test (retry granted in the cycle the range clears)
+   * - R-11
+     - A host lock request in flight at the power-fail freeze is granted
+       after it. The specification said nothing enters the completion
+       output after the freeze, yet that read completes.
+     - specification gap
+     - The specification now says that reads whose lock request was made
+       before the freeze complete, and that queued and stepped-aside reads
+       are never completed. A read lock is unlocked at the last data beat,
+       so it never waits for ``cpl_ready`` and cannot hold the apply step.
+     - L2P reader unit test (freeze with reads waiting)

@@ -13,6 +13,14 @@ firmware. Every test starts from a random initial state with the bound
 checkers of ``rtl/checkers`` compiled in, and a cycle watchdog fails a test
 that stops making progress.
 
+The flash model can also grant released PPAs again, as the release port's
+contract allows. A released PPA then waits until the checkpointed head has
+passed the record that released it, and retired PPAs and the sources of GC
+requests in flight are never granted again. The model and the power-cut
+harness start a new life of the PPA in their ledgers at the new grant. The
+DRAM model can hold back the data of chosen read bursts until the test lets
+them go.
+
 Every top-level test checks each completion, the L2P map in DRAM, the journal
 ring (header fields, payload and an independent CRC-32C) and the PPA ledger
 against the model. A test named below also checks its own scenario, and it
@@ -47,6 +55,9 @@ Test                       Cover point that must be reached, or the test fails
                            applying commit
 ``fail_last_entry``        a failure on the last MU after all others passed
 ``fail_abort_outstanding`` an abort with programs outstanding
+``abort_prefetch_held``    an abort whose programs have all ended while its
+                           prefetch data is held back in the DRAM, with a read
+                           of the range completing during the hold
 ``journal_write_error``    a later record in flight when the error returns
 ``power_mid_record``       a cut with a journal record half written
 ``power_torn_r2``          two records in flight at a hard cut
@@ -57,8 +68,14 @@ Test                       Cover point that must be reached, or the test fails
                            64 full slots
 ``power_apply_pause``      a power failure with 16 overlapping durable records
                            held by APPLY_PAUSE
+``power_ppa_reuse``        a PPA released by an overwrite, granted again once
+                           the head has passed that record and mapped to
+                           another LPN, then a warned and a hard cut before
+                           the next checkpoint
 ``power_cut_campaign``     2,000 cuts over 40 seeds: warned, hard and during
-                           replay
+                           replay. On odd seeds the flash model grants
+                           released PPAs again, and a reused PPA must be
+                           checked after a replay
 ``random_reach`` (unit)    16 range-lock races, each hit at least once
 =========================  ====================================================
 

@@ -57,6 +57,11 @@ std::vector<uint32_t> RefModel::mapped_lpns() const {
   return lpns;
 }
 
+const Command* RefModel::ppa_owner(uint32_t ppa) const {
+  auto entry = ledger_.find(ppa);
+  return entry == ledger_.end() ? nullptr : entry->second.command;
+}
+
 void RefModel::for_each_ppa(const std::function<void(uint32_t ppa, PpaState state)>& visit) const {
   for (const auto& entry : ledger_) visit(entry.first, entry.second.state);
 }
@@ -114,8 +119,10 @@ void RefModel::on_desc(const Desc& desc, uint64_t cycle) {
 
 void RefModel::on_grant(uint32_t ppa) {
   if (ppa == kPpaNone) report_.fail("grant of 0xFFFFFFFF taken");
-  if (ledger_.count(ppa)) {
-    report_.fail("PPA 0x%08x taken twice from the grant port", ppa);
+  // A released PPA starts a new life when the back end grants it again
+  auto entry = ledger_.find(ppa);
+  if (entry != ledger_.end() && entry->second.state != PpaState::kReleased) {
+    report_.fail("PPA 0x%08x taken from the grant port while %s", ppa, ppa_state_name(entry->second.state));
     return;
   }
   ledger_[ppa] = PpaEntry{PpaState::kGranted, nullptr, -1};

@@ -172,6 +172,7 @@ class RefModel {
   bool gc_tag_in_flight(uint8_t tag) const { return gc_.count(tag) != 0; }
   std::vector<uint32_t> mapped_lpns() const;
   void for_each_ppa(const std::function<void(uint32_t ppa, PpaState state)>& visit) const;
+  const Command* ppa_owner(uint32_t ppa) const;
 
   std::string describe_inflight(size_t limit) const;
 

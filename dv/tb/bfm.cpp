@@ -85,6 +85,16 @@ void AxiDram::revert_ring_beat(uint64_t addr) {
   ring_undo_.erase(it);
 }
 
+void AxiDram::release_reads() {
+  for (auto& burst : reads_) burst->held = false;
+}
+
+size_t AxiDram::held_reads() const {
+  size_t held = 0;
+  for (const auto& burst : reads_) held += burst->held;
+  return held;
+}
+
 bool AxiDram::journal_burst_open() const {
   for (const auto& burst : awaiting_w_)
     if (burst->id == 0 && !burst->data.empty()) return true;
@@ -113,6 +123,7 @@ void AxiDram::reset() {
   ar_watch_.reset();
   fail_write = nullptr;
   fail_read = nullptr;
+  hold_read = nullptr;
 }
 
 void AxiDram::drive(bool junk) {
@@ -151,7 +162,7 @@ void AxiDram::drive(bool junk) {
   if (!r_hold_ && !rng_.chance(backpressure)) {
     std::vector<ReadBurst*> ready;
     for (auto& burst : reads_)
-      if (burst->due <= now_) ready.push_back(burst.get());
+      if (burst->due <= now_ && !burst->held) ready.push_back(burst.get());
     if (!ready.empty()) r_hold_ = ready[rng_.uniform(0, (uint32_t)ready.size() - 1)];
   }
   top_->axi_rvalid = r_hold_ != nullptr;
@@ -237,6 +248,7 @@ void AxiDram::update(uint64_t cycle) {
       burst->error = true;
       fail_read = nullptr;
     }
+    if (hold_read && hold_read(*burst)) burst->held = true;
     reads_.push_back(std::move(burst));
     reads_outstanding_++;
   }
@@ -347,7 +359,10 @@ void AxiDram::update(uint64_t cycle) {
 // Flash back end
 
 void Flash::reset() {
+  if (grant_hold_ && grant_reused_) return_reusable(grant_ppa_, grant_seq_);
   grant_hold_ = false;
+  grant_reused_ = false;
+  gc_sources_.clear();
   cpl_hold_ = false;
   outstanding_.clear();
   stray.clear();
@@ -367,12 +382,15 @@ void Flash::drive(bool junk) {
     return;
   }
 
-  // Offer a fresh PPA
+  // Offer a released PPA or a fresh one
   if (!grant_hold_ && !rng_.chance(grant_gap)) {
     grant_hold_ = true;
-    if (next_ppa == kPpaNone) next_ppa++;
-    grant_ppa_ = next_ppa;
-    next_ppa += rng_.uniform(1, 3);
+    grant_reused_ = reuse && rng_.chance(reuse_chance) && take_reusable(&grant_ppa_);
+    if (!grant_reused_) {
+      if (next_ppa == kPpaNone) next_ppa++;
+      grant_ppa_ = next_ppa;
+      next_ppa += rng_.uniform(1, 3);
+    }
   }
   top_->grant_valid = grant_hold_;
   top_->grant_ppa = grant_ppa_;
@@ -418,11 +436,53 @@ void Flash::sample() {
   cpl_tag = cpl_program_.request.tag;
   cpl_ppa = cpl_program_.request.ppa;
   cpl_fail = cpl_program_.fail;
+
+  // Watch the release and GC ports for the reuse pool
+  rel_fire_ = top_->rel_valid && top_->rel_ready;
+  rel_ppa_ = top_->rel_ppa;
+  rel_reason_ = top_->rel_reason;
+  rel_seq_ = top_->rel_seq;
+  gc_req_fire_ = top_->gc_req_valid && top_->gc_req_ready;
+  gc_req_tag_ = top_->gc_req_tag;
+  gc_src_ = top_->gc_req_src_ppa;
+  gc_rsp_fire_ = top_->gc_rsp_valid && top_->gc_rsp_ready;
+  gc_rsp_tag_ = top_->gc_rsp_tag;
+}
+
+bool Flash::take_reusable(uint32_t* ppa) {
+  for (auto it = pool_.begin(); it != pool_.end() && it->first < reuse_head_seq; ++it) {
+    bool held = false;
+    for (const auto& source : gc_sources_) held |= source.second == it->second;
+    if (held) continue;
+    *ppa = it->second;
+    grant_seq_ = it->first;
+    released_.erase(it->second);
+    pool_.erase(it);
+    return true;
+  }
+  return false;
+}
+
+// Keep the latest releasing record of a PPA that replay releases again
+void Flash::return_reusable(uint32_t ppa, uint64_t seq) {
+  auto known = released_.find(ppa);
+  if (known != released_.end()) {
+    if (known->second >= seq) return;
+    pool_.erase({known->second, ppa});
+  }
+  released_[ppa] = seq;
+  pool_.insert({seq, ppa});
 }
 
 void Flash::update(uint64_t cycle) {
   now_ = cycle + 1;
-  if (grant_fire) grant_hold_ = false;
+  if (grant_fire) {
+    grant_hold_ = false;
+    if (on_grant) on_grant(grant_taken);
+  }
+  if (reuse && rel_fire_ && rel_reason_ != kRelRetired) return_reusable(rel_ppa_, rel_seq_);
+  if (gc_req_fire_) gc_sources_[gc_req_tag_] = gc_src_;
+  if (gc_rsp_fire_) gc_sources_.erase(gc_rsp_tag_);
   if (req_fire) {
     if (outstanding_.count(request.tag)) report_.fail("program tag %u issued while outstanding", request.tag);
     int low = latency_min, high = latency_max;

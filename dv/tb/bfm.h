@@ -8,6 +8,7 @@
 #include <map>
 #include <memory>
 #include <random>
+#include <set>
 #include <unordered_map>
 #include <vector>
 
@@ -65,6 +66,7 @@ struct ReadBurst {
   uint64_t last_cycle = 0;
   uint32_t next = 0;
   bool error = false;
+  bool held = false;
   std::vector<Beat> data;
 };
 
@@ -103,6 +105,11 @@ class AxiDram {
   // Error injection, each used once
   std::function<bool(const WriteBurst&)> fail_write;
   std::function<bool(const ReadBurst&)> fail_read;
+
+  // Hold back the data of every read burst the predicate picks at AR
+  std::function<bool(const ReadBurst&)> hold_read;
+  void release_reads();
+  size_t held_reads() const;
 
   // Cycle interface
   void reset();
@@ -182,6 +189,16 @@ class Flash {
   std::function<bool(const ProgRequest&)> fail_if;
   std::deque<ProgRequest> stray;
 
+  // Reuse of released PPAs
+  // With reuse on, the back end takes every release it sees and may grant the
+  // PPA again once reuse_head_seq, the checkpointed head, is past the
+  // releasing record. Retired PPAs and the sources of GC requests in flight
+  // are never granted again.
+  bool reuse = false;
+  double reuse_chance = 0.5;
+  uint64_t reuse_head_seq = 0;
+  std::function<void(uint32_t ppa)> on_grant;
+
   void reset();
   void drive(bool junk);
   void sample();
@@ -217,6 +234,19 @@ class Flash {
   bool cpl_hold_stray_ = false;
   Program cpl_program_{};
   std::map<uint16_t, Program> outstanding_;
+
+  // Released PPAs by releasing record, and GC sources held until answered
+  bool take_reusable(uint32_t* ppa);
+  void return_reusable(uint32_t ppa, uint64_t seq);
+  bool grant_reused_ = false;
+  uint64_t grant_seq_ = 0;
+  std::map<uint32_t, uint64_t> released_;
+  std::set<std::pair<uint64_t, uint32_t>> pool_;
+  std::map<uint8_t, uint32_t> gc_sources_;
+  bool rel_fire_ = false, gc_req_fire_ = false, gc_rsp_fire_ = false;
+  uint32_t rel_ppa_ = 0, rel_reason_ = 0, gc_src_ = 0;
+  uint64_t rel_seq_ = 0;
+  uint8_t gc_req_tag_ = 0, gc_rsp_tag_ = 0;
   StreamWatch req_watch_{"prog_req"};
 };
 

@@ -218,6 +218,8 @@ struct CutStats {
   uint64_t records_replayed = 0;
   int reasons[8] = {0, 0, 0, 0, 0, 0, 0, 0};
   int lost_ppas = 0;
+  uint64_t reused = 0;
+  int reused_checked = 0;
 };
 
 class PowerHarness {
@@ -229,6 +231,7 @@ class PowerHarness {
   ~PowerHarness() {
     env.step_hook = nullptr;
     env.dispatch_hook = nullptr;
+    env.flash.on_grant = nullptr;
   }
 
   Env& env;
@@ -269,6 +272,9 @@ class PowerHarness {
 
   // Firmware checkpoint
   bool checkpoint();
+
+  // Let the back end grant released PPAs again once the head has passed them
+  void enable_reuse(double chance);
 
   // Journal written by the test, replayed from a cold start
   void start_cold(size_t chunk_count);
@@ -324,13 +330,19 @@ class PowerHarness {
   bool read_ring_record(uint32_t offset, uint64_t seq, RingRecord* record);
   std::vector<Release> releases_of(const Table& table, const RingRecord& record) const;
 
+  // Releases of a PPA since it was last granted, and the head at that grant
   struct PpaInfo {
     std::map<uint64_t, uint32_t> released;
     bool may_be_lost = false;
+    int reuses = 0;
+    uint64_t reused_at = 0;
   };
   std::unordered_map<uint32_t, PpaInfo> ppas_;
   std::set<std::pair<uint64_t, uint32_t>> delivered_;
   size_t release_index_ = 0;
+  std::unordered_set<uint32_t> reused_in_epoch_;
+  void take_releases();
+  void on_grant(uint32_t ppa);
 
   // Epoch data kept for the checks after a cut
   struct EpochCommand {
@@ -628,11 +640,7 @@ std::vector<Release> PowerHarness::releases_of(const Table& table, const RingRec
 // lost, so the head must not pass a record before firmware has taken them.
 bool PowerHarness::checkpoint() {
   if (!checkpoints_enabled || !env.power_good || !env.ok()) return false;
-  for (; release_index_ < env.release_log.size(); release_index_++) {
-    const ExpectedRelease& taken = env.release_log[release_index_];
-    delivered_.insert({taken.seq, taken.ppa});
-    note_release(Release{taken.ppa, taken.reason, taken.seq});
-  }
+  take_releases();
   uint64_t applied = env.apb_read64(reg::kAppliedSeqLo);
   if (!env.ok() || !env.power_good) return false;
   Table updated = copy;
@@ -662,7 +670,38 @@ bool PowerHarness::checkpoint() {
   env.apb_write(reg::kHeadSeqLo, (uint32_t)seq);
   env.apb_write(reg::kHeadSeqHi, (uint32_t)(seq >> 32));
   env.apb_write(reg::kHeadOff, offset);
+  if (env.ok()) env.flash.reuse_head_seq = seq;
   return true;
+}
+
+void PowerHarness::enable_reuse(double chance) {
+  env.flash.reuse = true;
+  env.flash.reuse_chance = chance;
+  env.flash.reuse_head_seq = head_seq;
+  env.flash.on_grant = [this](uint32_t ppa) { on_grant(ppa); };
+}
+
+// Check a grant of a PPA seen before, and start its new life
+void PowerHarness::on_grant(uint32_t ppa) {
+  take_releases();
+  auto it = ppas_.find(ppa);
+  if (it == ppas_.end()) return;
+  PpaInfo& info = it->second;
+  if (info.released.empty()) {
+    env.report.fail("data corruption: PPA 0x%08x granted again while it is mapped or in flight", ppa);
+    return;
+  }
+  uint64_t last = info.released.rbegin()->first;
+  if (last >= head_seq)
+    env.report.fail("data corruption: PPA 0x%08x granted again with the head at seq 0x%" PRIx64
+                    ", before it passed the releasing record 0x%" PRIx64,
+                    ppa, head_seq, last);
+  info.released.clear();
+  info.may_be_lost = false;
+  info.reuses++;
+  info.reused_at = head_seq;
+  reused_in_epoch_.insert(ppa);
+  stats.reused++;
 }
 
 // Random traffic with checkpoints, until the time is up or power is cut
@@ -689,8 +728,22 @@ void PowerHarness::traffic(uint64_t cycles, uint64_t checkpoint_period) {
 
 // Accounting after a cut
 
+void PowerHarness::take_releases() {
+  for (; release_index_ < env.release_log.size(); release_index_++) {
+    const ExpectedRelease& taken = env.release_log[release_index_];
+    delivered_.insert({taken.seq, taken.ppa});
+    note_release(Release{taken.ppa, taken.reason, taken.seq});
+  }
+}
+
 void PowerHarness::note_release(const Release& release) {
   PpaInfo& info = ppas_[release.ppa];
+  if (info.reuses && release.seq < info.reused_at) {
+    env.report.fail("data corruption: PPA 0x%08x released by record 0x%" PRIx64
+                    " after it was granted again with the head at seq 0x%" PRIx64,
+                    release.ppa, release.seq, info.reused_at);
+    return;
+  }
   auto it = info.released.find(release.seq);
   if (it != info.released.end()) {
     if (it->second != release.reason)
@@ -711,11 +764,7 @@ void PowerHarness::ingest_epoch(bool lenient) {
     bool in_flight = state != PpaState::kMapped && state != PpaState::kReleasePending && state != PpaState::kReleased;
     if (lenient && in_flight) info.may_be_lost = true;
   });
-  for (; release_index_ < env.release_log.size(); release_index_++) {
-    const ExpectedRelease& taken = env.release_log[release_index_];
-    delivered_.insert({taken.seq, taken.ppa});
-    note_release(Release{taken.ppa, taken.reason, taken.seq});
-  }
+  take_releases();
   epoch_has_durable_ = !env.record_log.empty();
   epoch_durable_end_ = epoch_has_durable_ ? env.record_log.back().seq + 1 : 0;
   epoch_commands_.clear();
@@ -724,7 +773,16 @@ void PowerHarness::ingest_epoch(bool lenient) {
     epoch_commands_.push_back(EpochCommand{command->desc.lpn, command->desc.count, command->ppa, command->all_ppas,
                                            command->committed, command->seq,
                                            command->cpl_presented != UINT64_MAX});
+
+    // Drop the PPAs that this command gave up and the back end granted again
+    EpochCommand& kept = epoch_commands_.back();
+    auto stale = [&](uint32_t ppa) {
+      return reused_in_epoch_.count(ppa) && env.model->ppa_owner(ppa) != command.get();
+    };
+    kept.all_ppas.erase(std::remove_if(kept.all_ppas.begin(), kept.all_ppas.end(), stale), kept.all_ppas.end());
+    if (std::any_of(kept.ppa.begin(), kept.ppa.end(), stale)) kept.ppa.clear();
   }
+  reused_in_epoch_.clear();
 }
 
 void PowerHarness::check_ledger(const std::unordered_set<uint32_t>& mapped) {
@@ -733,6 +791,7 @@ void PowerHarness::check_ledger(const std::unordered_set<uint32_t>& mapped) {
   for (const auto& entry : ppas_) {
     bool is_mapped = mapped.count(entry.first) != 0;
     bool released = !entry.second.released.empty();
+    if (entry.second.reuses) stats.reused_checked++;
     if (is_mapped && released && reported++ < 8)
       env.report.fail("data corruption: PPA 0x%08x is mapped after replay and was released by record 0x%" PRIx64,
                       entry.first, entry.second.released.begin()->first);
@@ -1179,6 +1238,9 @@ void print_stats(Env& env, const CutStats& stats) {
                   stats.cuts, stats.warned, stats.hard, stats.in_replay, stats.replays, stats.torn,
                   stats.records_replayed, stats.worst_quiesce, stats.reasons[1], stats.reasons[2], stats.reasons[3],
                   stats.reasons[4], stats.reasons[5], stats.lost_ppas);
+  if (stats.reused)
+    env.report.note("%" PRIu64 " released PPAs granted again, %d checks of a reused PPA after replay", stats.reused,
+                    stats.reused_checked);
 }
 
 
@@ -1686,6 +1748,158 @@ void test_power_quiesce_bound(Env& env) {
   if (worst > kHoldUp) env.report.fail("quiesce bound missed: %" PRIu64 " cycles", worst);
 }
 
+// Review case R-1: a released PPA granted again once the head has passed its record
+
+void test_power_ppa_reuse(Env& env) {
+  PowerHarness harness(env);
+  harness.start(6, true);
+  env.flash.fail_rate = 0;
+  harness.enable_reuse(1.0);
+
+  // Count every grant and note each one of the watched PPA
+  uint32_t watched = kPpaNone;
+  uint64_t grants = 0;
+  std::vector<uint64_t> watched_grants;
+  auto harness_grant = env.flash.on_grant;
+  env.flash.on_grant = [&](uint32_t ppa) {
+    harness_grant(ppa);
+    grants++;
+    if (ppa == watched) watched_grants.push_back(env.cycle);
+  };
+
+  auto find = [&](uint16_t tag) -> const Command* {
+    const auto& commands = env.model->commands();
+    for (auto it = commands.rbegin(); it != commands.rend(); ++it)
+      if ((*it)->desc.tag == tag) return it->get();
+    return nullptr;
+  };
+  auto applied = [&](const std::vector<uint16_t>& tags, const char* what) {
+    return env.run_until([&] {
+      for (uint16_t tag : tags) {
+        const Command* command = find(tag);
+        if (!command || !command->completed || command->l2p_done_cycle == 0) return false;
+      }
+      return true;
+    }, 60000, what);
+  };
+  auto write_one = [&](uint32_t lpn, const char* what) -> const Command* {
+    Desc desc = write_desc(env, lpn >> 5, lpn & 31, 1);
+    env.host.push(desc);
+    if (!applied({desc.tag}, what)) return nullptr;
+    return find(desc.tag);
+  };
+  auto head_past = [&](uint64_t seq) {
+    for (int tries = 0; tries < 200 && env.ok(); tries++) {
+      harness.checkpoint();
+      if (harness.head_seq > seq) return true;
+      env.run(200);
+    }
+    env.report.fail("the head did not pass record 0x%" PRIx64 " (head 0x%" PRIx64 ")", seq, harness.head_seq);
+    return false;
+  };
+  size_t life_start = 0;
+  auto released = [&](uint32_t ppa) {
+    std::vector<ExpectedRelease> found;
+    for (size_t i = life_start; i < env.release_log.size(); i++)
+      if (env.release_log[i].ppa == ppa) found.push_back(env.release_log[i]);
+    return found;
+  };
+
+  for (int round = 0; round < 2 && env.ok(); round++) {
+    CutKind kind = round == 0 ? CutKind::kWarned : CutKind::kHard;
+    uint32_t chunk_a = env.chunks[3 * round], chunk_b = env.chunks[3 * round + 1];
+    uint32_t chunk_c = env.chunks[3 * round + 2];
+
+    // Pick an unmapped A, so that its first write releases nothing
+    uint32_t a = chunk_a << 5;
+    for (uint32_t mu = 0; mu < kChunkMus; mu++)
+      if (env.model->current((chunk_a << 5) | mu) == kPpaNone) {
+        a = (chunk_a << 5) | mu;
+        break;
+      }
+    uint32_t b = (chunk_b << 5) | env.rng.uniform(0, 31);
+
+    // Map A to X and move the head past that record
+    // X may itself be a PPA granted again, so only its releases from here on count.
+    life_start = env.release_log.size();
+    const Command* first = write_one(a, "the write that maps A to X");
+    if (!first) return;
+    uint32_t x = first->ppa[0];
+    watched = x;
+    watched_grants.clear();
+    if (!head_past(first->seq)) return;
+
+    // Map A to Y, which releases X
+    const Command* second = write_one(a, "the write that maps A to Y");
+    if (!second) return;
+    uint32_t y = second->ppa[0];
+    uint64_t releasing = second->seq;
+    if (!env.run_until([&] { return !released(x).empty(); }, 20000, "the release of X")) return;
+
+    // Give the block grants while the head is still before the releasing record
+    uint64_t before = grants;
+    std::vector<uint16_t> others;
+    for (uint32_t mu = 0; mu < 6; mu++) {
+      Desc desc = write_desc(env, chunk_c, 4 * mu, 2);
+      env.host.push(desc);
+      others.push_back(desc.tag);
+    }
+    if (!applied(others, "the writes before the checkpoint")) return;
+    uint64_t window = grants - before;
+    if (window < 12) env.report.fail("only %" PRIu64 " grants while X waited for the head", window);
+    if (!watched_grants.empty())
+      env.report.fail("X 0x%08x granted again at cycle %" PRIu64 " before the head passed record 0x%" PRIx64, x,
+                      watched_grants[0], releasing);
+
+    // Move the head past the releasing record, then write B until a write takes X
+    if (!head_past(releasing)) return;
+    uint64_t head_cycle = env.cycle;
+    uint64_t mapping = 0;
+    for (int attempt = 0; attempt < 32 && env.ok() && mapping == 0; attempt++) {
+      const Command* write = write_one(b, "a write of B");
+      if (!write) return;
+      if (write->ppa[0] == x) mapping = write->seq;
+    }
+    if (watched_grants.empty() || mapping == 0) {
+      env.report.fail("X 0x%08x was never granted again and mapped to B", x);
+      return;
+    }
+    if (watched_grants.size() != 1 || watched_grants[0] < head_cycle)
+      env.report.fail("X 0x%08x granted %zu times after its release, first at cycle %" PRIu64
+                      ", the head passed its record at %" PRIu64,
+                      x, watched_grants.size(), watched_grants[0], head_cycle);
+    env.report.note("A 0x%08x mapped to X 0x%08x then Y 0x%08x by record 0x%" PRIx64 ", %" PRIu64
+                    " grants before the checkpoint, X granted again at %" PRIu64 " and mapped to B 0x%08x by record "
+                    "0x%" PRIx64,
+                    a, x, y, releasing, window, watched_grants[0], b, mapping);
+
+    // Cut before the next checkpoint and replay from the head
+    harness.checkpoints_enabled = false;
+    harness.arm_cut(kind, env.cycle + 5, Tear::kKeepArrived);
+    env.run_until([&] { return env.powered_off() || !env.power_good; }, 100, "the cut");
+    if (!env.powered_off()) harness.finish_warned_cut();
+    if (!harness.recover(false)) return;
+    harness.checkpoints_enabled = true;
+
+    // Check that replay maps B to X again and never releases X a second time
+    bool replayed = false;
+    for (const RingRecord& record : harness.walk.records)
+      if (record.type == kRecCommit && record.seq == mapping && record.aux == b) replayed = true;
+    if (!replayed) env.report.fail("the walk from head 0x%" PRIx64 " holds no record 0x%" PRIx64 " mapping B to X",
+                                   harness.head_seq, mapping);
+    uint32_t seen = env.dram.read_word(env.l2p_base + 4ull * b);
+    if (seen != x) env.report.fail("after replay B 0x%08x maps 0x%08x, expected X 0x%08x", b, seen, x);
+    std::vector<ExpectedRelease> releases = released(x);
+    if (releases.size() != 1 || releases[0].seq != releasing || releases[0].reason != kRelOverwritten)
+      env.report.fail("X 0x%08x released %zu times, expected once by record 0x%" PRIx64, x, releases.size(),
+                      releasing);
+    env.report.note("%s cut: replay of %zu records left B mapped to X, X released once",
+                    kind == CutKind::kWarned ? "warned" : "hard", harness.walk.records.size());
+    watched = kPpaNone;
+  }
+  print_stats(env, harness.stats);
+}
+
 }  // namespace
 
 // Power-cut campaign
@@ -1702,8 +1916,12 @@ void test_power_cut_campaign(Env& env) {
   env.flash.fail_rate = env.report.seed % 3 == 0 ? 0.02 : 0.002;
   env.flash.req_backpressure = 0.25;
   harness.max_gap = env.rng.uniform(4, 60);
-  env.report.note("%zu chunks, %d cuts, DRAM latency %d, program fail rate %.3f, descriptor gap up to %u",
-                  chunk_count, target, env.dram.latency, env.flash.fail_rate, harness.max_gap);
+  bool reuse = plus_value(env, "reuse", env.report.seed & 1) != 0;
+  if (reuse) harness.enable_reuse(0.5);
+  env.report.note("%zu chunks, %d cuts, DRAM latency %d, program fail rate %.3f, descriptor gap up to %u, released "
+                  "PPAs %s",
+                  chunk_count, target, env.dram.latency, env.flash.fail_rate, harness.max_gap,
+                  reuse ? "granted again" : "never granted again");
   while (env.ok() && harness.stats.cuts < target) {
     // Cut in traffic
     uint64_t run = env.rng.uniform(200, 5000);
@@ -1727,6 +1945,8 @@ void test_power_cut_campaign(Env& env) {
   print_stats(env, harness.stats);
   if (env.ok() && harness.stats.cuts < target)
     env.report.fail("campaign ran %d of %d cuts", harness.stats.cuts, target);
+  if (env.ok() && reuse && harness.stats.reused_checked == 0)
+    env.report.fail("no PPA was granted again and then checked after a replay");
 }
 
 namespace {
@@ -1742,6 +1962,7 @@ TestRegistrar register_apply_pause("power_apply_pause", test_power_apply_pause);
 TestRegistrar register_reset_replay("power_reset_replay", test_power_reset_replay);
 TestRegistrar register_reset_quiesce("power_reset_quiesce", test_power_reset_quiesce);
 TestRegistrar register_quiesce_bound("power_quiesce_bound", test_power_quiesce_bound);
+TestRegistrar register_ppa_reuse("power_ppa_reuse", test_power_ppa_reuse);
 }  // namespace
 
 }  // namespace bza

@@ -28,6 +28,7 @@ const Command* find_command(const Env& env, uint16_t tag);
 void start(Env& env, size_t chunk_count, bool enable_intake);
 void fixed_timing(Env& env, int program_latency);
 void relax_release_order(Env& env);
+void ensure_mapped(Env& env, uint32_t lpn);
 void expect_register(Env& env, const char* name, uint16_t addr, uint32_t expected);
 std::vector<RecordView> read_records(const Env& env);
 Table initial_table(const Env& env);
@@ -370,10 +371,176 @@ void test_cpl_queue_full(Env& env) {
   if (env.drain(400000)) env.final_checks();
 }
 
+// Review case R-8: the prefetch of a write held back in the DRAM while the
+// write aborts, with an overlapping younger write and a read of the range
+
+void test_abort_prefetch_held(Env& env) {
+  more::start(env, 8, true);
+  relax_release_order(env);
+  env.flash.latency_min = 100;
+  env.flash.latency_max = 400;
+  uint32_t chunk = env.chunks[0];
+  for (uint32_t mu = 0; mu < 16; mu++) ensure_mapped(env, (chunk << 5) | mu);
+  Table old_table = initial_table(env);
+
+  // Fail every program of the older write's last MU, so it passes the retry limit
+  Desc older = env.range_desc(false, chunk, 4, 8);
+  Desc younger = env.range_desc(false, chunk, 8, 8);
+  Desc read = env.range_desc(true, chunk, 4, 8);
+  uint32_t failing = older.lpn + 7;
+  env.flash.fail_if = [&](const ProgRequest& request) { return request.htag == older.tag && request.lpn == failing; };
+  env.flash.latency_by_htag[younger.tag] = {6000, 6000};
+
+  // Hold the first read of the older write's groups, which is its prefetch
+  uint64_t prefetch_addr = env.l2p_base + 128ull * chunk + 16;
+  int holds = 0;
+  env.dram.hold_read = [&](const ReadBurst& burst) {
+    return burst.addr == prefetch_addr && burst.beats == 2 && holds++ == 0;
+  };
+
+  // Note completions and releases with their cycles
+  struct Event {
+    uint64_t cycle;
+    uint32_t ppa;
+    uint32_t reason;
+    uint64_t seq;
+  };
+  std::vector<Event> releases;
+  uint32_t older_status = 9, younger_status = 9;
+  uint64_t read_done = 0;
+  env.step_hook = [&] {
+    uint64_t at = env.cycle - 1;
+    if (env.host.rel_fire) releases.push_back(Event{at, env.host.rel_ppa, env.host.rel_reason, env.host.rel_seq});
+    if (!env.host.cpl_fire) return;
+    if (env.host.cpl.tag == older.tag) older_status = env.host.cpl.status;
+    if (env.host.cpl.tag == younger.tag) younger_status = env.host.cpl.status;
+    if (env.host.cpl.tag == read.tag && env.host.cpl.last) read_done = at;
+  };
+
+  env.host.push(older);
+  if (!env.run_until([&] { return env.dram.held_reads() == 1; }, 5000, "the prefetch of the older write")) return;
+  uint64_t held_at = env.cycle;
+  env.host.push(read);
+  env.host.push(younger);
+
+  // Wait for the abort with every program done, then hold the prefetch a while longer
+  if (!env.run_until([&] {
+        const Command* command = find_command(env, older.tag);
+        return command && command->aborting && command->outstanding == 0;
+      }, 40000, "the abort of the older write"))
+    return;
+  uint64_t abort_done = env.cycle;
+  if (env.dram.held_reads() != 1) env.report.fail("the prefetch was not held when the aborted write's programs ended");
+  env.run(3000);
+  const Command* aborted = find_command(env, older.tag);
+  const Command* after = find_command(env, younger.tag);
+  if (aborted->rollback_durable) env.report.fail("the rollback record is durable while the prefetch is held");
+  for (const Event& event : releases)
+    if (event.reason == kRelRolledBack)
+      env.report.fail("PPA 0x%08x rolled back at cycle %" PRIu64 " while the prefetch is held", event.ppa,
+                      event.cycle);
+  if (!read_done) env.report.fail("the read of the range did not complete while the prefetch was held");
+  uint32_t slots = reg::status_slots(env.apb_read(BZA_REG_STATUS));
+  if (after && !after->completed && slots != 2)
+    env.report.fail("%u slots used while the prefetch is held, expected the aborted and the younger write", slots);
+  env.report.note("prefetch held from %" PRIu64 ", abort done at %" PRIu64 ", read done at %" PRIu64
+                  ", data released at %" PRIu64 " with %u slots used",
+                  held_at, abort_done, read_done, env.cycle, slots);
+
+  // Release the prefetch data and let everything finish
+  uint64_t released_at = env.cycle;
+  env.dram.release_reads();
+  if (!env.drain(200000)) return;
+  env.final_checks();
+  env.step_hook = nullptr;
+  if (!env.ok()) return;
+  aborted = find_command(env, older.tag);
+  after = find_command(env, younger.tag);
+  const Command* reader = find_command(env, read.tag);
+
+  // Check that the rollback record started after the prefetch's last beat
+  const ReadBurst* prefetch = nullptr;
+  for (const ReadBurst& burst : env.dram.read_log)
+    if (burst.addr == prefetch_addr && burst.ar_cycle < held_at && burst.ar_cycle >= aborted->accept_cycle)
+      prefetch = &burst;
+  if (!prefetch || prefetch->last_cycle < released_at) {
+    env.report.fail("no prefetch burst of the older write ended after its data was released");
+    return;
+  }
+  std::set<uint32_t> passed(aborted->ppa.begin(), aborted->ppa.end() - 1);
+  uint64_t rollback_aw = 0;
+  for (const RecordView& record : read_records(env)) {
+    if (record.type != kRecRelease) continue;
+    uint32_t aux = record.beats[0].w[1];
+    uint32_t first = 1 + (aux & 0xF), rolled = (aux >> 4) & 0xFFF;
+    bool names = false;
+    for (uint32_t beat = first; beat < first + rolled; beat++)
+      for (uint32_t lane = 0; lane < 4; lane++) names |= passed.count(record.beats[beat].w[lane]) != 0;
+    if (!names) continue;
+    uint64_t addr = env.jnl_base + 16ull * record.offset;
+    for (const WriteBurst& burst : env.dram.write_log)
+      if (burst.id == 0 && addr >= burst.addr && addr < burst.addr + 16ull * burst.beats) rollback_aw = burst.aw_cycle;
+  }
+  if (rollback_aw == 0)
+    env.report.fail("no RELEASE record rolls back the aborted write");
+  else if (rollback_aw <= prefetch->last_cycle)
+    env.report.fail("rollback record written at %" PRIu64 ", before the prefetch's last beat at %" PRIu64, rollback_aw,
+                    prefetch->last_cycle);
+
+  // Check that every PPA of the aborted slot left exactly once with its reason
+  for (uint32_t ppa : aborted->all_ppas) {
+    uint32_t want = passed.count(ppa) ? kRelRolledBack : kRelRetired;
+    int count = 0;
+    for (const ExpectedRelease& release : env.release_log)
+      if (release.ppa == ppa) {
+        count++;
+        if (release.reason != want)
+          env.report.fail("PPA 0x%08x of the aborted write released with reason %u, expected %u", ppa, release.reason,
+                          want);
+      }
+    if (count != 1) env.report.fail("PPA 0x%08x of the aborted write released %d times", ppa, count);
+  }
+  if (aborted->all_ppas.size() != 11 || passed.size() != 7)
+    env.report.fail("aborted write used %zu PPAs, %zu passed, expected 11 and 7", aborted->all_ppas.size(),
+                    passed.size());
+  if (older_status != kCplProgramFail || younger_status != kCplOk)
+    env.report.fail("older write completed with status %u and younger with %u, expected PROGRAM_FAIL and OK",
+                    older_status, younger_status);
+
+  // Check that the read saw the old mapping
+  for (uint32_t i = 0; i < read.count; i++) {
+    uint32_t lpn = read.lpn + i;
+    if (reader->got[i] != old_table[lpn])
+      env.report.fail("read of LPN 0x%08x returned 0x%08x, expected the old mapping 0x%08x", lpn, reader->got[i],
+                      old_table[lpn]);
+  }
+
+  // Check that the younger write applied over the old mapping and released it
+  std::vector<std::pair<uint32_t, uint32_t>> expected, seen;
+  for (uint32_t i = 0; i < younger.count; i++) expected.push_back({old_table[younger.lpn + i], kRelOverwritten});
+  for (const ExpectedRelease& release : env.release_log)
+    if (release.seq == after->seq) seen.push_back({release.ppa, release.reason});
+  if (seen != expected)
+    env.report.fail("younger write released %zu PPAs, expected the %zu old PPAs of its range in MU order", seen.size(),
+                    expected.size());
+  for (uint32_t mu = 4; mu < 16; mu++) {
+    uint32_t lpn = (chunk << 5) | mu;
+    uint32_t want = mu < 8 ? old_table[lpn] : after->ppa[mu - 8];
+    uint32_t entry = env.dram.read_word(env.l2p_base + 4ull * lpn);
+    if (entry != want) env.report.fail("L2P entry of LPN 0x%08x is 0x%08x, expected 0x%08x", lpn, entry, want);
+  }
+  expect_register(env, "CNT_ABORTS", BZA_REG_CNT_ABORTS, 1);
+  expect_register(env, "CNT_RETIRED", BZA_REG_CNT_RETIRED, 4);
+  expect_register(env, "CNT_ROLLED_BACK", BZA_REG_CNT_ROLLED_BACK, 7);
+  env.report.note("prefetch's last beat at %" PRIu64 ", rollback record written at %" PRIu64, prefetch->last_cycle,
+                  rollback_aw);
+}
+
 TestRegistrar reset_mid_traffic("reset_mid_traffic", test_reset_mid_traffic);
 TestRegistrar journal_write_error("journal_write_error", test_journal_write_error);
 TestRegistrar checkpoint_pointer("checkpoint_pointer", test_checkpoint_pointer);
 TestRegistrar cpl_queue_full("cpl_queue_full", test_cpl_queue_full);
+TestRegistrar abort_prefetch_held("abort_prefetch_held", test_abort_prefetch_held);
 
 }  // namespace
 }  // namespace bza
