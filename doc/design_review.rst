@@ -4,7 +4,9 @@ Design review
 The architecture was reviewed before design work started, by reviewers who
 had only the requirements and the plan. They worked concrete cases through
 it and reported faults they could show. A second review of the plan later
-added the cases R-1 to R-6, and the protocol models found R-7 and R-8. Each row gives the failing case, its severity, the
+added the cases R-1 to R-6, and the protocol models found R-7 and R-8. The
+change that lets a held host read step aside was reviewed in the same way
+before its RTL was written, which added R-9 to R-11. Each row gives the failing case, its severity, the
 fix now in the design or the reason for none, and the test or run that covers
 it. A test named here is a top-level test of ``dv/tb`` unless another folder is
 given.
