@@ -21,19 +21,19 @@ const
   CHECKPOINTS: true;
   GC_ANY_MU: true;
   GC_ONE_AT_A_TIME: false;
-  DRAIN_CHECK: true;
   REPLAY_CHECK: true;
   AXI_ERRORS: true;
   EARLY_UNLOCK: false;
   GC_PIN: true;
   ABORT_WAITS_PREFETCH: true;
+  GRANT_IN_ORDER: true;
 
 type
   slot_t: scalarset(NSLOT);
   ppa_t: scalarset(NPPA);
   mu_t: 0..NMU-1;
   pos_t: 0..SEQM-1;
-  win_t: 0..NWIN-1;
+  win_t: scalarset(NWIN);
   ret_t: 0..NRET;
   fail_t: 0..RETRY+1;
   mask_t: array [mu_t] of boolean;
@@ -288,58 +288,69 @@ begin
   return win[v].busy & v != w & inside(win[v].pos, applied, win[w].pos);
 end;
 
--- Ownership count of one PPA over every place that can hold it
+-- Ownership count of every PPA over every place that can hold it. The count
+-- is taken in one pass because the invariant runs on every new state.
 
-function owners(p: ppa_t): 0..63;
+function owned_once(): boolean;
 var
-  n: 0..63;
+  n: array [ppa_t] of 0..63;
+  q: pos_t;
 begin
-  n := 0;
-  if free[p] then n := n + 1; endif;
-  if relpend[p] then n := n + 1; endif;
-  if pfown[p] then n := n + 1; endif;
-  for m: mu_t do
-    if l2p[m] = p then n := n + 1; endif;
+  for p: ppa_t do
+    n[p] := 0;
+    if free[p] then n[p] := n[p] + 1; endif;
+    if relpend[p] then n[p] := n[p] + 1; endif;
+    if pfown[p] then n[p] := n[p] + 1; endif;
   endfor;
+  for m: mu_t do
+    n[l2p[m]] := n[l2p[m]] + 1;
+  endfor;
+
+  -- new PPAs of slots and old PPAs held by applies
   for s: slot_t do
     for m: mu_t do
       if !isundefined(slot[s].new[m]) then
-        if slot[s].new[m] = p &
-           (slot[s].st = S_PENDING | slot[s].st = S_ABORTING |
-            slot[s].st = S_SEQUENCED | slot[s].st = S_DURABLE |
-            (slot[s].st = S_APPLYING & !slot[s].wr[m])) then
-          n := n + 1;
+        if slot[s].st = S_PENDING | slot[s].st = S_ABORTING |
+           slot[s].st = S_SEQUENCED | slot[s].st = S_DURABLE |
+           (slot[s].st = S_APPLYING & !slot[s].wr[m]) then
+          n[slot[s].new[m]] := n[slot[s].new[m]] + 1;
         endif;
       endif;
       if slot[s].st = S_APPLYING & slot[s].wr[m] & !isundefined(slot[s].res[m]) then
-        if slot[s].res[m] = p then n := n + 1; endif;
+        n[slot[s].res[m]] := n[slot[s].res[m]] + 1;
       endif;
     endfor;
   endfor;
+
+  -- retire queue and GC request
   for i: 0..NRET-1 do
     if i < retn then
-      if retq[i] = p then n := n + 1; endif;
+      n[retq[i]] := n[retq[i]] + 1;
     endif;
   endfor;
   if gcq.valid then
-    if gcq.dst = p then n := n + 1; endif;
+    n[gcq.dst] := n[gcq.dst] + 1;
   endif;
-  for q: pos_t do
-    if inside(q, applied, tail) then
-      alias r: ring[ri(q)] do
-        if r.ty = R_GC then
-          if r.wrote then
-            if r.src = p then n := n + 1; endif;
-          else
-            if r.dst = p then n := n + 1; endif;
-          endif;
-        elsif r.ty = R_RELEASE | r.ty = R_SUMMARY then
-          if r.rel[p] then n := n + 1; endif;
+
+  -- records not yet applied
+  q := applied;
+  while q != tail do
+    alias r: ring[ri(q)] do
+      if r.ty = R_GC then
+        if r.wrote then
+          n[r.src] := n[r.src] + 1;
+        else
+          n[r.dst] := n[r.dst] + 1;
         endif;
-      endalias;
-    endif;
-  endfor;
-  return n;
+      elsif r.ty = R_RELEASE | r.ty = R_SUMMARY then
+        for p: ppa_t do
+          if r.rel[p] then n[p] := n[p] + 1; endif;
+        endfor;
+      endif;
+    endalias;
+    q := nxt(q);
+  endwhile;
+  return forall p: ppa_t do n[p] = 1 endforall;
 end;
 
 -- Actions shared by several rules
@@ -392,6 +403,11 @@ procedure free_slot(s: slot_t);
 begin
   assert slot[s].pf != P_LOCKED "slot freed while its prefetch is in flight";
   clear_column(s);
+  for t: slot_t do
+    if live(t) & t != s then
+      slot[t].older[s] := false;
+    endif;
+  endfor;
   undefine slot[s];
   slot[s].st := S_FREE;
 end;
@@ -590,7 +606,8 @@ ruleset s: slot_t; p: ppa_t do
     !pf & slot[s].st = S_PENDING & lowest_grant(p) &
     (exists m: mu_t do slot[s].ent[m] = E_NEED endexists) &
     -- the tracker serves its jobs in allocation order
-    (forall t: slot_t do
+    (!GRANT_IN_ORDER |
+     forall t: slot_t do
        !slot[s].older[t] | slot[t].st != S_PENDING |
        forall k: mu_t do slot[t].ent[k] != E_NEED endforall
      endforall)
@@ -771,6 +788,10 @@ ruleset ok: boolean do
           post_completion(r.slot, false);
           free_slot(r.slot);
         endif;
+        if r.ty = R_RELEASE then
+          undefine r.slot;
+          undefine r.abort;
+        endif;
       endalias;
       durable := nxt(durable);
     endif;
@@ -784,9 +805,10 @@ begin
   return window_free() & !rec_overlaps_window(issued) & !rec_overlaps_lock(issued);
 end;
 
+-- The waiting flag only holds back host reads, so it is set only when they run.
 rule "apply window request"
   issued != durable & ring[ri(issued)].ty != R_SUMMARY &
-  (ring[ri(issued)].ty = R_RELEASE | window_grantable() | !apwait)
+  (ring[ri(issued)].ty = R_RELEASE | window_grantable() | (HOST_READS & !apwait))
 ==>
 var
   w: win_t;
@@ -900,6 +922,9 @@ begin
         if r.rel[p] then release(p, applied); endif;
       endfor;
     endif;
+    undefine r.slot;
+    undefine r.moved;
+    undefine r.wrote;
   endalias;
   for w: win_t do
     if win[w].busy & win[w].pos = applied then
@@ -991,6 +1016,7 @@ begin
     if relpend[p] then
       relpend[p] := false;
       free[p] := true;
+      undefine content[p];
     endif;
   endfor;
 endrule;
@@ -1064,7 +1090,7 @@ endrule;
 -- Invariants
 
 invariant "every PPA in exactly one place"
-  forall p: ppa_t do owners(p) = 1 endforall;
+  owned_once();
 
 invariant "overlapping applies never run at once"
   forall v: win_t do forall w: win_t do
@@ -1093,7 +1119,8 @@ invariant "dependency rows name only unsequenced slots"
      slot[t].st = S_SUMMARY)
   endforall endforall;
 
+-- Idle means no power failure taken, so with power failures enabled the block
+-- drains through quiesce and replay.
 liveness "the block can always drain"
-  POWER_FAIL | !DRAIN_CHECK |
-  ((forall s: slot_t do slot[s].st = S_FREE endforall) & applied = tail & retn = 0 &
-   !gcq.valid);
+  (!pf & (forall s: slot_t do slot[s].st = S_FREE endforall) & applied = tail &
+   retn = 0 & !gcq.valid & host.st = H_IDLE);

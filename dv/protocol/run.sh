@@ -11,6 +11,7 @@ set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 build=${1:-$root/build/model}
 limit=${MODEL_TIME_LIMIT:-300}
+threads=${MODEL_THREADS:-3}
 mkdir -p "$build"
 
 for tool in rumur cc timeout; do
@@ -43,7 +44,7 @@ run() {
   done
 
   echo "model $name: building"
-  if ! rumur --deadlock-detection stuck --output "$build/$name.c" "$source" > "$build/$name.gen.log" 2>&1 \
+  if ! rumur --threads "$threads" --deadlock-detection stuck --output "$build/$name.c" "$source" > "$build/$name.gen.log" 2>&1 \
     || ! cc -O2 -mcx16 -o "$build/$name" "$build/$name.c" -lpthread > "$build/$name.cc.log" 2>&1; then
     echo "FAIL: $name: build failed, see $build/$name.gen.log and $build/$name.cc.log"
     failed=$((failed + 1))
@@ -67,26 +68,37 @@ run() {
   elif [ "$expect" = fail ] && [ "$status" -ne 0 ] && grep -q 'error trace' "$build/$name.log"; then
     echo "PASS: $name: counterexample as expected: $(grep -A2 'error trace for' "$build/$name.log" | tail -n 1 | sed 's/^[[:space:]]*//')"
     passed=$((passed + 1))
+  elif [ "$expect" = fail ] && [ "$status" -ne 0 ] && grep -q 'liveness property .* violated' "$build/$name.log"; then
+    echo "PASS: $name: counterexample as expected: $(grep -m 1 -o 'liveness property .* violated' "$build/$name.log")"
+    passed=$((passed + 1))
   else
     echo "FAIL: $name: expected $expect, exit $status, see $build/$name.log"
     grep -A2 'error trace for' "$build/$name.log" | tail -n 1
+    grep -m 1 -o 'liveness property .* violated' "$build/$name.log"
     failed=$((failed + 1))
   fi
 }
 
 # Message-level protocol, one configuration per concern
 run msg_failures bza_messages.m pass \
-  POWER_FAIL=false HOST_READS=false GC_REMAPS=false AXI_ERRORS=false REPLAY_CHECK=false DRAIN_CHECK=false
+  POWER_FAIL=false HOST_READS=false GC_REMAPS=false AXI_ERRORS=false REPLAY_CHECK=false
 run msg_reads bza_messages.m pass \
-  POWER_FAIL=false PROGRAM_FAILS=false GC_REMAPS=false AXI_ERRORS=false REPLAY_CHECK=false DRAIN_CHECK=false
+  POWER_FAIL=false PROGRAM_FAILS=false GC_REMAPS=false AXI_ERRORS=false REPLAY_CHECK=false
 run msg_gc bza_messages.m pass \
-  POWER_FAIL=false PROGRAM_FAILS=false HOST_READS=false AXI_ERRORS=false REPLAY_CHECK=false DRAIN_CHECK=false \
+  POWER_FAIL=false PROGRAM_FAILS=false HOST_READS=false AXI_ERRORS=false REPLAY_CHECK=false \
   GC_ANY_MU=false GC_ONE_AT_A_TIME=true
 run msg_power_failures bza_messages.m pass \
-  HOST_READS=false GC_REMAPS=false DRAIN_CHECK=false RING=3 SEQM=6 NPPA=4
+  HOST_READS=false GC_REMAPS=false RING=3 SEQM=6 NPPA=4
 run msg_power_gc bza_messages.m pass \
-  HOST_READS=false PROGRAM_FAILS=false DRAIN_CHECK=false GC_ANY_MU=false GC_ONE_AT_A_TIME=true RING=3 SEQM=6 \
+  HOST_READS=false PROGRAM_FAILS=false GC_ANY_MU=false GC_ONE_AT_A_TIME=true RING=3 SEQM=6 \
   NPPA=4
+
+# Drain without power failure at the power-fail sizes
+run msg_failures_small bza_messages.m pass \
+  POWER_FAIL=false HOST_READS=false GC_REMAPS=false AXI_ERRORS=false REPLAY_CHECK=false RING=3 SEQM=6 NPPA=4
+run msg_gc_small bza_messages.m pass \
+  POWER_FAIL=false PROGRAM_FAILS=false HOST_READS=false AXI_ERRORS=false REPLAY_CHECK=false \
+  GC_ANY_MU=false GC_ONE_AT_A_TIME=true RING=3 SEQM=6 NPPA=4
 
 # Range-lock pipeline
 run pipe bza_range_lock_pipe.m pass
@@ -94,13 +106,15 @@ run pipe bza_range_lock_pipe.m pass
 # Variants that must show the counterexamples listed in the README
 run msg_early_unlock bza_messages.m fail \
   POWER_FAIL=false PROGRAM_FAILS=false GC_REMAPS=false HOST_READS=false AXI_ERRORS=false REPLAY_CHECK=false \
-  DRAIN_CHECK=false EARLY_UNLOCK=true
+  EARLY_UNLOCK=true
 run msg_abort_frees_early bza_messages.m fail \
-  POWER_FAIL=false HOST_READS=false GC_REMAPS=false AXI_ERRORS=false REPLAY_CHECK=false DRAIN_CHECK=false \
+  POWER_FAIL=false HOST_READS=false GC_REMAPS=false AXI_ERRORS=false REPLAY_CHECK=false \
   ABORT_WAITS_PREFETCH=false
 run msg_gc_source_reused bza_messages.m fail \
-  POWER_FAIL=false PROGRAM_FAILS=false HOST_READS=false AXI_ERRORS=false REPLAY_CHECK=false DRAIN_CHECK=false \
+  POWER_FAIL=false PROGRAM_FAILS=false HOST_READS=false AXI_ERRORS=false REPLAY_CHECK=false \
   GC_ANY_MU=false GC_ONE_AT_A_TIME=true GC_PIN=false
+run msg_grant_order bza_messages.m fail \
+  POWER_FAIL=false PROGRAM_FAILS=false GC_REMAPS=false AXI_ERRORS=false REPLAY_CHECK=false GRANT_IN_ORDER=false
 run pipe_no_patch bza_range_lock_pipe.m fail PATCH_AHEAD=false
 run pipe_late_events bza_range_lock_pipe.m fail EVENTS_IN_STAGE2=false
 
