@@ -131,7 +131,10 @@ PPA grant
 
 The block takes one PPA for every MU it programs, including reissues. A taken
 PPA is from then on the block's, until it appears on the release port or is
-mapped in the L2P table.
+mapped in the L2P table. The first programs of the commands take their PPAs
+command by command, in the order the commands were accepted, so a younger
+command never holds the grant stream against an older one. Reissues may come
+between them.
 
 Program request and completion
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
