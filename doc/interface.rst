@@ -526,7 +526,11 @@ reset, and the block quiesces in these steps:
 #. Done. When the summary is durable and the apply step has finished,
    ``quiesce_done`` rises.
 
-The whole sequence ends within 4,096 cycles of ``power_fail_n`` falling. If
+The whole sequence ends within 4,096 cycles of ``power_fail_n`` falling,
+provided the memory takes every AXI request (AW, W or AR) within 2 cycles of
+its valid and returns the response of every write within 110 cycles of the
+write's last data beat and the last data beat of every read within 110 cycles
+of its address. If
 the journal was never started (no CTRL.INIT and no replay since reset),
 ``quiesce_done`` rises at the freeze and nothing is written. After a fatal
 AXI error ``quiesce_done`` rises once every outstanding transaction has

@@ -21,9 +21,30 @@ module bza_pwr_ctl_formal (
   // Longest debounce the register can hold
   parameter integer DEBOUNCE_MAX = 255;
 
-  // Take to end condition, from the power-loss budget: freeze 4, drain 250,
-  // apply 16 x 115 with the summary beside it, and the last response 110.
-  parameter integer ENV_BOUND = 4 + 250 + 16 * 115 + 110;
+  // Bound the memory, A to accept a request and R to answer it
+  localparam integer ACCEPT_BOUND = 2;
+  localparam integer RESPONSE_BOUND = 110;
+
+  // Size the steps after the take
+  // The memory port terms are proved in its own harness. APPLY_STEPS is the
+  // apply engine's own cycles per record, estimated from the RTL.
+  localparam integer BACKLOG = BZA_APPLY_BACKLOG;
+  localparam integer COMMIT_BEATS = 2 + BZA_GROUPS;
+  localparam integer RELEASE_RECORDS = 4;
+  localparam integer RELEASE_BEATS = 4 + BZA_GROUPS;
+  localparam integer SUMMARY_BEATS = BZA_SUMMARY_RESERVE;
+  localparam integer JOURNAL_QUEUE = 24;
+  localparam integer APPLY_STEPS = 16;
+  localparam integer RESPONSE = 2 * ACCEPT_BOUND + RESPONSE_BOUND - 1;
+  localparam integer DRAIN = ACCEPT_BOUND * (BACKLOG * COMMIT_BEATS + RELEASE_RECORDS * RELEASE_BEATS)
+      + RESPONSE;
+  localparam integer APPLY = BACKLOG * (APPLY_STEPS + 2 * BZA_GROUPS + ACCEPT_BOUND * JOURNAL_QUEUE
+      + 2 * ACCEPT_BOUND - 1 + ACCEPT_BOUND + RESPONSE);
+  localparam integer SUMMARY = ACCEPT_BOUND * SUMMARY_BEATS + RESPONSE;
+
+  // Take to end condition: freeze, drain, then the apply step with the
+  // summary beside it
+  parameter integer ENV_BOUND = 4 + DRAIN + ((APPLY > SUMMARY) ? APPLY : SUMMARY);
 
   // Synchronized fall to take, take to end condition, end condition to done
   localparam integer SYNC_BOUND = DEBOUNCE_MAX + ENV_BOUND + 1;

@@ -216,6 +216,27 @@ module bza_sm_free_formal (
     if (rst_n && started) assert (sm_err_dfree == refused_d2);
   end
 
+  // Take a refused new-PPA read in the next cycle
+  logic jw_new_refused;
+  logic ap_new_refused;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      jw_new_refused <= 1'b0;
+      ap_new_refused <= 1'b0;
+    end else begin
+      jw_new_refused <= jw_sm_new_rd_valid && !sm_jw_new_rd_ready;
+      ap_new_refused <= ap_sm_new_rd_valid && !sm_ap_new_rd_ready;
+    end
+  end
+
+  always @(*) begin
+    if (rst_n && started) begin
+      assert (!(jw_new_refused && jw_sm_new_rd_valid && !sm_jw_new_rd_ready));
+      assert (!(ap_new_refused && ap_sm_new_rd_valid && !sm_ap_new_rd_ready));
+    end
+  end
+
   // Reuse a freed row and refuse a double free
   logic reused;
 
@@ -229,6 +250,7 @@ module bza_sm_free_formal (
       cover (reused);
       cover (reused && sm_err_dfree);
       cover (u_dut.u_free_list.bank_a_valid && u_dut.u_free_list.bank_b_valid);
+      cover (jw_new_refused && jw_sm_new_rd_valid && sm_jw_new_rd_ready);
     end
   end
 

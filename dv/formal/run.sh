@@ -30,6 +30,14 @@ jobs=(
   "bza_sm_free cover"
   "bza_pwr_ctl prove"
   "bza_pwr_ctl cover"
+  "bza_axi_port write"
+  "bza_axi_port read"
+  "bza_axi_port write_slow"
+  "bza_axi_port read_slow"
+  "bza_axi_port w_order"
+  "bza_axi_port cover"
+  "bza_ap_issue prove"
+  "bza_ap_issue cover"
 )
 
 # Start every run

@@ -264,6 +264,26 @@ module bza_apply_chk (
   assert property (ap_rel_valid && !pw_freeze |-> seq_head != seq_tail
       && ap_rel_seq == seq_track[seq_head]);
 
+  // Supply owed write data
+  // A burst whose address the memory port took gets its W beats with gaps of
+  // at most two cycles.
+  int w_owed;
+  int w_starved;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_owed <= 0;
+      w_starved <= 0;
+    end else begin
+      w_owed <= w_owed + int'(ap_aw_valid && ax_ap_aw_ready)
+          - int'(ap_w_valid && ax_ap_w_ready && ap_w_last);
+      w_starved <= (w_owed == 0 || ap_w_valid) ? 0 : w_starved + 1;
+    end
+  end
+
+  a_w_supply_gap :
+  assert property (w_starved <= 2);
+
 endmodule
 
 bind bza_apply bza_apply_chk u_apply_chk (

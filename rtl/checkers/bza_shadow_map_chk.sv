@@ -19,6 +19,10 @@ module bza_shadow_map_chk (
     bank_b_ready,
     jw_new_take,
     ap_new_take,
+    jw_sm_new_rd_valid,
+    sm_jw_new_rd_ready,
+    ap_sm_new_rd_valid,
+    sm_ap_new_rd_ready,
     pt_sm_new_wr_valid,
     pt_sm_new_wr_row,
     pt_sm_new_wr_lane,
@@ -59,6 +63,10 @@ module bza_shadow_map_chk (
   input logic bank_b_ready;
   input logic jw_new_take;
   input logic ap_new_take;
+  input logic jw_sm_new_rd_valid;
+  input logic sm_jw_new_rd_ready;
+  input logic ap_sm_new_rd_valid;
+  input logic sm_ap_new_rd_ready;
   input logic pt_sm_new_wr_valid;
   input logic [BZA_ROW_W-1:0] pt_sm_new_wr_row;
   input logic [1:0] pt_sm_new_wr_lane;
@@ -161,6 +169,16 @@ module bza_shadow_map_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !(jw_new_take && ap_new_take))
   else $error("two new-PPA reads accepted in one cycle");
 
+  jw_new_read_taken_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jw_sm_new_rd_valid && !sm_jw_new_rd_ready |=> !jw_sm_new_rd_valid || sm_jw_new_rd_ready)
+  else $error("journal new-PPA read refused twice in a row");
+
+  ap_new_read_taken_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ap_sm_new_rd_valid && !sm_ap_new_rd_ready |=> !ap_sm_new_rd_valid || sm_ap_new_rd_ready)
+  else $error("apply new-PPA read refused twice in a row");
+
   // Entry state writers
   new_write_to_allocated_row :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -209,6 +227,10 @@ bind bza_shadow_map bza_shadow_map_chk #(
     .bank_b_ready(u_free_list.bank_b_ready),
     .jw_new_take(jw_new_take),
     .ap_new_take(ap_new_take),
+    .jw_sm_new_rd_valid(jw_sm_new_rd_valid),
+    .sm_jw_new_rd_ready(sm_jw_new_rd_ready),
+    .ap_sm_new_rd_valid(ap_sm_new_rd_valid),
+    .sm_ap_new_rd_ready(sm_ap_new_rd_ready),
     .pt_sm_new_wr_valid(pt_sm_new_wr_valid),
     .pt_sm_new_wr_row(pt_sm_new_wr_row),
     .pt_sm_new_wr_lane(pt_sm_new_wr_lane),
