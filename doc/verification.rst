@@ -90,6 +90,17 @@ Other checks
 The protocol models in ``dv/protocol`` (``make model``) check the message
 protocol and the range-lock pipeline in Murphi. The formal proofs in
 ``dv/formal`` (``make formal``) cover the range lock, the shadow-map free list
-and the quiesce bound at small sizes. ``make mutants`` applies the deliberate
+and the power-loss controller at small sizes, and the response bounds of the
+memory port under stated memory bounds. The quiesce bound is proved from the
+power-loss controller's end condition, and only some of the units that must
+reach that condition are proved to do so in bounded time (Formal proofs,
+section "What is proved and what is assumed"). ``make mutants`` applies the deliberate
 one-line faults of ``dv/mutants/mutants.tsv`` to copies of the RTL and runs
 the test named for each.
+
+The synthesized netlist is checked by ``make gls``, outside CI. It runs the
+top-level tests ``smoke`` and ``random_mix`` (seed 101) on the full-size
+netlist with the platform's cell models and the register-file models of
+``rtl/syn``, without the bound checkers, and a four-state run of the netlist
+from unknown state checks that every valid, ready, ``quiesce_done``, ``irq``,
+``pready`` and ``pslverr`` output is known from reset on.
