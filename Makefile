@@ -12,6 +12,7 @@ CI_TARGETS ?= lint test elab coverage mutants formal
 LINT_DIR := $(BUILD)/lint
 ELAB_DIR := $(BUILD)/elab
 SYNTH_DIR := $(BUILD)/synth
+PNR_DIR = $(abspath $(BUILD)/pnr)
 
 # List the sources of each build
 list_sources = $(shell sed -e 's/\#.*//' -e '/^[[:space:]]*+/d' -e '/^[[:space:]]*$$/d' $(1))
@@ -38,10 +39,15 @@ DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_EFFORT ?= 2
 NUM_CORES ?= $(shell nproc)
 
+# Share the cores between the layouts that run at once
+PNR_JOBS ?= 2
+PNR_CORES = $(shell cores=$$(( $(NUM_CORES) / $(PNR_JOBS) )); echo $$(( cores > 0 ? cores : 1 )))
+
 include tools/tools.mk
+include syn/units.mk
 
 .PHONY: coverage mutants ci tools-check tool-versions syn-list lint lint-lists lint-format lint-sim lint-syn test elab synth \
-	model formal clean
+	model formal pnr pnr-units clean
 
 # Run the per-landing checks
 # Every step runs even after a failure, so one report shows them all.
@@ -196,6 +202,74 @@ synth:
 	  || { tail -n 40 $(SYNTH_DIR)/synth.log; echo "synth: FAILED, see $(SYNTH_DIR)/synth.log"; exit 1; }
 	@cp $(SDC) $(SYNTH_DIR)/$(TOP).sdc
 	@$(SYNTH_SUMMARY)
+
+# Lay out every unit and prove each routed netlist equal to its RTL, outside CI
+# Every unit runs even after another fails, so one table shows them all.
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: set FLOW_HOME to the flow folder of OpenROAD-flow-scripts"; exit 1; }
+	@rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR)
+	@echo "pnr: $(words $(PNR_UNITS)) units, $(PNR_JOBS) at a time on $(PNR_CORES) cores each"
+	@start=$$(date +%s); status=0; \
+	$(MAKE) --no-print-directory -k -j $(PNR_JOBS) pnr-units || status=1; \
+	python3 syn/pnr_report.py $(PNR_DIR) $(PNR_UNITS) || status=1; \
+	echo "pnr: finished in $$(( $$(date +%s) - start )) s"; \
+	if [ $$status -eq 0 ]; then echo "pnr: passed"; else echo "pnr: FAILED"; fi; \
+	exit $$status
+
+pnr-units: $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)/done)
+
+# Lay out each block before the unit it is placed in
+PNR_BLOCKS = $(sort $(foreach unit,$(PNR_UNITS),$($(unit)_BLOCKS)))
+pnr_results = $(PNR_DIR)/$(1)/flow/results/asap7/$(1)/base
+pnr_block_files = $(foreach block,$($(1)_BLOCKS),$(call pnr_results,$(block))/$(block)$(2))
+$(foreach unit,$(PNR_UNITS),$(eval \
+  $(PNR_DIR)/$(unit)/done: $(foreach block,$($(unit)_BLOCKS),$(PNR_DIR)/$(block)/done)))
+
+# Give the flow one unit and the blocks placed in it
+# The flow runs its steps one at a time, so it gets none of the flags of this
+# make, whose -j and -k would break its order.
+pnr_flow_vars = DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(1) \
+	WORK_HOME=$(PNR_DIR)/$(1)/flow SYNTH_NETLIST_FILES=$(PNR_DIR)/$(1)/synth/$(1).v \
+	NUM_CORES=$(PNR_CORES) $(ROUTER_FLOW_VARS) \
+	UNIT_IS_BLOCK=$(if $(filter $(1),$(PNR_BLOCKS)),1,0) \
+	UNIT_BLOCK_LEFS="$(call pnr_block_files,$(1),.lef)" \
+	UNIT_BLOCK_WC_LIBS="$(call pnr_block_files,$(1),_WC.lib)" \
+	UNIT_BLOCK_BC_LIBS="$(call pnr_block_files,$(1),_BC.lib)" \
+	UNIT_BLOCK_GDS="$(foreach block,$($(1)_BLOCKS),$(call pnr_results,$(block))/6_final.gds)"
+
+# Synthesize one unit, lay it out and check its routed netlist
+$(PNR_DIR)/%/done:
+	@rm -rf $(@D) && mkdir -p $(@D)/synth $(@D)/flow $(@D)/equiv/in
+	@echo "pnr: $*: synthesis$(if $($*_PARAMS), with $($*_PARAMS))"
+	@SYN_TOP=$* SYN_PARAMS="$($*_PARAMS)" SYN_BLACKBOXES="$($*_BLOCKS)" \
+	SYN_RESET=rst_n SYN_INCLUDE=rtl/include \
+	SYN_FILES="$(SYN_SOURCES)" SYN_SDC=$(SDC) SYN_OUT=$(@D)/synth \
+	SYN_REFERENCE=$(@D)/synth/reference.v \
+	SYN_LIBS="$(CELL_LIBS) $(MACRO_LIBS) $(call pnr_block_files,$*,_WC.lib)" \
+	SYN_DONT_USE="$(DONT_USE)" SYN_TECH_LEF=$(TECH_LEF) \
+	SYN_LEFS="$(CELL_LEF) $(MACRO_LEFS) $(call pnr_block_files,$*,.lef)" \
+	SYN_WIRE_RC=$(PLATFORM_DIR)/setRC.tcl \
+	SYN_TIE_HIGH="TIEHIx1_ASAP7_75t_R H" SYN_TIE_LOW="TIELOx1_ASAP7_75t_R L" \
+	SYN_PORT_BUFFER=BUFx2_ASAP7_75t_R \
+	SYN_EFFORT=$(SYNTH_EFFORT) SYN_THREADS=$(PNR_CORES) \
+	$(call LAYOUT_SYNTHESIZE,$(@D)/synth) > $(@D)/synth/synth.log 2>&1 \
+	  || { tail -n 20 $(@D)/synth/synth.log; echo "pnr: $*: synthesis FAILED"; exit 1; }
+	@echo "pnr: $*: place and route"
+	@MAKEFLAGS= $(MAKE) --no-print-directory -C $(@D)/flow -f $(FLOW_HOME)/Makefile \
+	  $(call pnr_flow_vars,$*) finish $(if $(filter $*,$(PNR_BLOCKS)),generate_abstract) \
+	  > $(@D)/flow.log 2>&1 \
+	  || { tail -n 20 $(@D)/flow.log; echo "pnr: $*: place and route FAILED"; exit 1; }
+	@echo "pnr: $*: equivalence of the routed netlist"
+	@cp $(@D)/synth/reference.v $(@D)/synth/reference.v.boxes $(@D)/equiv/in/
+	@cp -r $(@D)/synth/stages $(@D)/equiv/in/stages
+	@cp $(@D)/flow/results/asap7/$*/base/6_final.v $(@D)/equiv/in/$*.v
+	@$(call EQUIV_JOB,$*,$(CELL_LIBS) $(MACRO_LIBS) $(call pnr_block_files,$*,_WC.lib)) \
+	  > $(@D)/equiv/job.yaml
+	@cd $$(cd $(@D)/equiv && pwd -P) && $(EQUIV_CHECK) > check.log 2>&1; \
+	rc=$$?; echo $$rc > $(@D)/equiv/exit_code; \
+	if [ $$rc -ne 0 ]; then tail -n 20 $(@D)/equiv/check.log; echo "pnr: $*: equivalence FAILED"; exit 1; fi
+	@echo "pnr: $*: done"
+	@touch $@
 
 # Run the protocol models, outside CI
 model:

@@ -2,7 +2,7 @@
 
 export PLATFORM = asap7
 export DESIGN_NAME ?= bza_awc_top
-export DESIGN_NICKNAME ?= bza_awc
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 
 PROJECT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
@@ -20,15 +20,51 @@ export ADDITIONAL_LEFS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(mac
 export ADDITIONAL_LIBS = $(foreach macro,$(RAM_MACROS),$(LIB_DIR)/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 
+# Add the units placed as blocks
+# The Makefile names the abstract, timing models and GDS of each block that
+# an earlier layout made.
+export ADDITIONAL_LEFS += $(UNIT_BLOCK_LEFS)
+export ADDITIONAL_GDS = $(UNIT_BLOCK_GDS)
+
+# Keep the grid of a block below M6
+# A block's own grid stops at M5, so the grid of the unit around it can cross
+# it on M6 and drop to its M5 pins. The platform's grid for such a unit joins
+# no register file, so it is extended from the plain grid here.
+ifneq ($(UNIT_BLOCK_LEFS),)
+export PDN_TCL = $(PROJECT_DIR)/syn/pdn_blocks.tcl
+endif
+ifeq ($(UNIT_IS_BLOCK),1)
+export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+export MAX_ROUTING_LAYER = M5
+endif
+
 # Time the slow and fast corners
 export CORNER = WC
 export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(UNIT_BLOCK_WC_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(UNIT_BLOCK_BC_LIBS)
 
 # Size the floorplan
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
-export MACRO_PLACE_HALO = 2 2
+
+# Leave room at the register-file pins
+# Each register file has over 200 pins on M4 along its left edge. The
+# register files are placed in columns by script, each facing a 14 um
+# channel, and the halo keeps cells out of the channels. The shadow map has
+# 28 of them and gets a larger core to fit the columns.
+export MACRO_PLACE_HALO = 8 2
+export MACRO_PLACEMENT_TCL = $(PROJECT_DIR)/syn/macro_columns.tcl
+ifeq ($(DESIGN_NAME),bza_shadow_map)
+export CORE_UTILIZATION = 28
+endif
+
+# Stop the router after 20 passes
+# The units that route close in under 10 passes. A layout still open after
+# 20 fails there rather than running the default 64 passes.
+export DETAILED_ROUTE_END_ITERATION = 20
+
+# Report each corner and the wiring after the final timing
+export POST_FINAL_REPORT_TCL = $(PROJECT_DIR)/syn/pnr_final.tcl
