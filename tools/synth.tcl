@@ -23,8 +23,27 @@ set_reset_inputs $env(SYN_RESET)
 set_thread_count $env(SYN_THREADS)
 
 # Read the design and constraints
-read_rtl -top $env(SYN_TOP) -include $env(SYN_INCLUDE) {*}$env(SYN_FILES)
+# SYN_PARAMS sets parameters of the top, for the reduced layout builds.
+# SYN_BLACKBOXES names modules laid out apart, whose timing models are read
+# with the libraries.
+set read_args {}
+if {[info exists env(SYN_PARAMS)]} {
+  foreach setting $env(SYN_PARAMS) {
+    lappend read_args -parameter $setting
+  }
+}
+if {[info exists env(SYN_BLACKBOXES)]} {
+  foreach module $env(SYN_BLACKBOXES) {
+    lappend read_args -blackbox $module
+  }
+}
+read_rtl -top $env(SYN_TOP) -include $env(SYN_INCLUDE) {*}$read_args {*}$env(SYN_FILES)
 read_sdc $env(SYN_SDC)
+
+# Write the equivalence reference
+if {[info exists env(SYN_REFERENCE)]} {
+  write_reference -findings $env(SYN_REFERENCE).found $env(SYN_REFERENCE)
+}
 
 # Synthesize
 synthesize -effort $env(SYN_EFFORT) -stages $env(SYN_OUT)/stages

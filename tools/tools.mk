@@ -50,3 +50,38 @@ CI_TOOL_COMMANDS = gatesyn poppy
 # Print the versions
 TOOL_VERSIONS = for tool in gatesyn laypnr poppy eqcheck; do \
 	printf '%-8s ' $$tool; $$tool --version 2>&1 | head -n 1; done
+
+# Synthesize one layout unit into folder $(1)
+LAYOUT_SYNTHESIZE = gatesyn --run-record $(1)/run.json tools/synth.tcl
+
+# Run the stock layout flow with the router
+# The router takes OpenROAD's command line and Tcl, so it stands in for
+# openroad under the flow's own scripts.
+ROUTER_FLOW_VARS = OPENROAD_EXE=$(shell command -v laypnr)
+
+# Write the equivalence job for unit $(1) and libraries $(2)
+# The reference, netlist and stages lie in in/, one folder below the folder
+# the check runs in, because the checker refuses inputs in its own folder.
+# Macros are compared at their pins, as the reference boxes them.
+EQUIV_BUDGET_S ?= 1800
+equiv_comma := ,
+equiv_space := $(subst ,, )
+equiv_list = $(subst $(equiv_space),$(equiv_comma)$(equiv_space),$(strip $(foreach item,$(1),'$(item)')))
+EQUIV_JOB = printf '%s\n' \
+	"input_paths:" \
+	"  - ['in/reference.v', 'in/reference.v.boxes']" \
+	"  - ['in/$(1).v', 'in/reference.v.boxes']" \
+	"verilog_design1_top: '$(1)'" \
+	"verilog_design2_top: '$(1)'" \
+	"liberty_files: [$(call equiv_list,$(2))]" \
+	"mode: replace" \
+	"golden_x: free" \
+	"coarse_cells: true" \
+	"clock: ['clk']" \
+	"hints: ['in/stages']" \
+	"report_json: report.json" \
+	"budget_wall_s: $(EQUIV_BUDGET_S)"
+
+# Check equivalence from the job file in the current folder
+# Only exit 0 is a proof. 1 is a difference and 2 or more no answer.
+EQUIV_CHECK = eqcheck --config job.yaml
