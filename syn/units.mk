@@ -24,6 +24,12 @@ PNR_UNITS = \
 # The shipped build keeps the full sizes of the top.
 bza_range_lock_PARAMS = SLOTS=32
 
+# Halve the shadow rows
+# At 512 rows the 28 register files leave the router with about 1,800 DRC
+# violations at their M4 pins in each of three macro placements tried. At 256
+# rows the unit has 12 of them and routes clean.
+bza_shadow_map_PARAMS = ROWS=256
+
 # Place the forwarding history in bza_apply as a block
 # bza_apply has no size parameter and synthesizes to about 66,000 cells, half
 # of them in its history. The history is laid out first, as a unit of its
