@@ -48,6 +48,7 @@ module bza_axi_port_formal (
   // Bound the requester ports
   localparam integer AW_BOUND = 2 * ACCEPT_BOUND - 1;
   localparam integer W_BOUND = ACCEPT_BOUND - 1;
+  localparam integer RP_W_BOUND = 2 * ACCEPT_BOUND;
   localparam integer AR_BOUND = 3 * ACCEPT_BOUND - 1;
   localparam integer B_BOUND = 2 * ACCEPT_BOUND + RESPONSE_BOUND - 1;
   localparam integer R_BOUND = 2 * ACCEPT_BOUND + RESPONSE_BOUND;
@@ -550,6 +551,11 @@ module bza_axi_port_formal (
   wire jw_w_turn = u_dut.word_valid && u_dut.word_owner == 2'd0;
   wire ap_w_turn = u_dut.word_valid && u_dut.word_owner == 2'd1;
 
+  // Replay writes only while the other writers are idle, so its waits are
+  // counted only then. Its W wait counts from the address being taken.
+  wire rp_aw_room = write_room && !jw_aw_valid && !ap_aw_valid;
+  wire rp_w_room = rp_owed != '0 && jw_owed == '0 && ap_owed == '0 && !jw_aw_fire && !ap_aw_fire;
+
   logic [CNT_W-1:0] jw_aw_wait;
   logic [CNT_W-1:0] ap_aw_wait;
   logic [CNT_W-1:0] jw_w_wait;
@@ -557,6 +563,8 @@ module bza_axi_port_formal (
   logic [CNT_W-1:0] rd_ar_wait;
   logic [CNT_W-1:0] ap_ar_wait;
   logic [CNT_W-1:0] rp_ar_wait;
+  logic [CNT_W-1:0] rp_aw_wait;
+  logic [CNT_W-1:0] rp_w_wait;
 
   function automatic logic [CNT_W-1:0] wait_next(input logic [CNT_W-1:0] count, input logic valid,
                                                  input logic ready, input logic room);
@@ -574,6 +582,8 @@ module bza_axi_port_formal (
       rd_ar_wait <= '0;
       ap_ar_wait <= '0;
       rp_ar_wait <= '0;
+      rp_aw_wait <= '0;
+      rp_w_wait  <= '0;
     end else begin
       jw_aw_wait <= wait_next(jw_aw_wait, jw_aw_valid, ax_jw_aw_ready, write_room);
       ap_aw_wait <= wait_next(ap_aw_wait, ap_aw_valid, ax_ap_aw_ready, write_room);
@@ -582,6 +592,8 @@ module bza_axi_port_formal (
       rd_ar_wait <= wait_next(rd_ar_wait, rd_ar_valid, ax_rd_ar_ready, read_room);
       ap_ar_wait <= wait_next(ap_ar_wait, ap_ar_valid, ax_ap_ar_ready, read_room);
       rp_ar_wait <= wait_next(rp_ar_wait, rp_ar_valid, ax_rp_ar_ready, read_room);
+      rp_aw_wait <= wait_next(rp_aw_wait, rp_aw_valid, ax_rp_aw_ready, rp_aw_room);
+      rp_w_wait  <= wait_next(rp_w_wait, rp_w_valid, ax_rp_w_ready, rp_w_room);
     end
   end
 
@@ -594,6 +606,8 @@ module bza_axi_port_formal (
       assert (ap_aw_wait <= CNT_W'(AW_BOUND));
       assert (jw_w_wait <= CNT_W'(W_BOUND));
       assert (ap_w_wait <= CNT_W'(W_BOUND));
+      assert (rp_aw_wait <= CNT_W'(AW_BOUND));
+      assert (rp_w_wait <= CNT_W'(RP_W_BOUND));
 `endif
 `ifndef WRITE_SIDE
       assert (!r_tracking || r_age <= CNT_W'(R_BOUND));
@@ -691,9 +705,15 @@ module bza_axi_port_formal (
   logic [4:0] word_position[0:15];
   wire tracked_in_skid = w_skid_valid && w_skid_last && (w_stage_ahead != '0 || !w_main_last);
 
+  logic [OPEN_W-1:0] rp_queued;
+
   always @(*) begin
+    rp_queued = '0;
     for (int entry = 0; entry < 16; entry++) begin
       word_position[entry] = {1'b0, 4'(4'(entry) - u_dut.u_word_fifo.g_flops.rd_ptr)};
+      if (word_position[entry] < u_dut.u_word_fifo.fill &&
+          u_dut.u_word_fifo.g_flops.mem[entry] == 2'd2)
+        rp_queued = rp_queued + 1'b1;
     end
   end
 
@@ -717,6 +737,13 @@ module bza_axi_port_formal (
       end
       assert (u_dut.u_word_fifo.wr_ptr
           == u_dut.u_word_fifo.g_flops.rd_ptr + 4'(u_dut.u_word_fifo.fill));
+      assert (rp_owed == OPEN_W'(aw_main_valid && aw_main_owner == 2'd2)
+          + OPEN_W'(aw_skid_valid && aw_skid_owner == 2'd2) + rp_queued);
+      assert (jw_owed + ap_owed + rp_owed == aw_in_stage + OPEN_W'(u_dut.u_word_fifo.fill));
+      if (rp_w_room && rp_w_wait != '0) begin
+        if (u_dut.word_valid) assert (rp_w_wait <= w_stall + CNT_W'(ACCEPT_BOUND));
+        else assert (aw_main_valid && rp_w_wait <= aw_stall + CNT_W'(1));
+      end
       assert (wl_in_stage == OPEN_W'(w_main_valid && w_main_last) + OPEN_W'(w_skid_valid && w_skid_last));
       assert (jw_axi_open <= OPEN_W'(BZA_AXI_WR_OUTSTANDING));
       assert (ap_axi_open <= OPEN_W'(BZA_AXI_WR_OUTSTANDING));
@@ -815,6 +842,8 @@ module bza_axi_port_formal (
       cover (jw_aw_wait == CNT_W'(AW_BOUND));
       cover (ap_w_wait == CNT_W'(W_BOUND));
       cover (rp_ar_wait == CNT_W'(AR_BOUND));
+      cover (rp_aw_wait == CNT_W'(ACCEPT_BOUND - 1));
+      cover (rp_w_wait == CNT_W'(RP_W_BOUND - 2));
     end
   end
 

@@ -188,6 +188,7 @@ module bza_pwr_ctl_formal (
       assert (!(counting && !quiesce_done && 32'(elapsed) + 2 >= PIN_BOUND));
       assert (PIN_BOUND <= REQ_BOUND);
       assert (!quiesce_done || pw_taken);
+      assert (!taken_q || pw_taken);
     end
   end
 

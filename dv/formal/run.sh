@@ -11,7 +11,10 @@ set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 mkdir -p "${1:-$root/build/formal}"
 build=$(cd "${1:-$root/build/formal}" && pwd)
-limit=${FORMAL_TIME_LIMIT:-420}
+# Allow 900 s per task
+# The slowest task (bza_axi_port write_slow) took up to 270 s when all tasks
+# shared eight cores with other jobs, so 420 s left too little margin.
+limit=${FORMAL_TIME_LIMIT:-900}
 
 # Check the tools
 for tool in sby yosys yosys-abc yosys-smtbmc yices-smt2 bitwuzla timeout; do
@@ -38,6 +41,9 @@ jobs=(
   "bza_axi_port cover"
   "bza_ap_issue prove"
   "bza_ap_issue cover"
+  "bza_replay prove"
+  "bza_replay prove_slow"
+  "bza_replay cover"
 )
 
 # Start every run

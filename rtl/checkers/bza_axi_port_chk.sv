@@ -408,6 +408,67 @@ module bza_axi_port_chk (
   else
     $error("AR waited %0d, %0d, %0d cycles with room", wait_count[4], wait_count[5], wait_count[6]);
 
+  // Count replay waits while the other writers are idle
+  // Replay W beats are counted from the address being taken, so the bound
+  // includes the address issue and the W order queue.
+  localparam integer RP_W_BOUND = 2 * ACCEPT_BOUND;
+
+  int writer_owed[3];
+  int rp_aw_count;
+  int rp_w_count;
+  logic rp_aw_late;
+  logic rp_w_late;
+  wire [2:0] aw_taken = {
+    rp_aw_valid && ax_rp_aw_ready, ap_aw_valid && ax_ap_aw_ready, jw_aw_valid && ax_jw_aw_ready
+  };
+  wire [2:0] last_taken = {
+    rp_w_valid && ax_rp_w_ready && rp_w_last,
+    ap_w_valid && ax_ap_w_ready && ap_w_last,
+    jw_w_valid && ax_jw_w_ready && jw_w_last
+  };
+  wire rp_aw_room = write_room && !jw_aw_valid && !ap_aw_valid;
+  wire rp_w_room = writer_owed[2] != 0 && writer_owed[1] == 0 && writer_owed[0] == 0 &&
+      aw_taken[1:0] == 2'b00;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int writer = 0; writer < 3; writer++) writer_owed[writer] <= 0;
+      rp_aw_count <= 0;
+      rp_w_count  <= 0;
+      rp_aw_late  <= 1'b0;
+      rp_w_late   <= 1'b0;
+    end else begin
+      for (int writer = 0; writer < 3; writer++) begin
+        writer_owed[writer] <= writer_owed[writer] + int'(aw_taken[writer]) -
+            int'(last_taken[writer]);
+      end
+      if (!rp_aw_valid || ax_rp_aw_ready || !rp_aw_room) begin
+        rp_aw_count <= 0;
+        rp_aw_late  <= 1'b0;
+      end else begin
+        rp_aw_count <= rp_aw_count + 1;
+        rp_aw_late  <= rp_aw_late || aw_late;
+      end
+      if (!rp_w_valid || ax_rp_w_ready || !rp_w_room) begin
+        rp_w_count <= 0;
+        rp_w_late  <= 1'b0;
+      end else begin
+        rp_w_count <= rp_w_count + 1;
+        rp_w_late  <= rp_w_late || aw_late || w_late;
+      end
+    end
+  end
+
+  rp_aw_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rp_aw_count <= AW_BOUND || rp_aw_late || aw_late)
+  else $error("replay AW waited %0d cycles with the other writers idle", rp_aw_count);
+
+  rp_w_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rp_w_count <= RP_W_BOUND || rp_w_late || aw_late || w_late)
+  else $error("replay W waited %0d cycles with only replay bursts owed", rp_w_count);
+
   // Track one write of each writer at a time
   // Tracking starts at a last W beat taken from the writer and ends when its
   // response reaches the writer. Beats and responses ahead of it are counted

@@ -222,12 +222,34 @@ module bza_range_lock_chk (
 
   assign request_wait_overlap = wait_valid && overlap(wait_chunk, wait_mask, chunk_s2, mask_s2);
 
+  // Check whether the waiting apply is clear
+  logic wait_lock_overlap;
+  logic wait_window_overlap;
+
+  always_comb begin
+    wait_lock_overlap   = 1'b0;
+    wait_window_overlap = 1'b0;
+    for (int l = 0; l < BZA_RLOCKS; l++) begin
+      if (lock_valid[l] && overlap(
+              lock_chunk[l*CW+:CW], lock_mask[l*MW+:MW], wait_chunk, wait_mask
+          ))
+        wait_lock_overlap = 1'b1;
+    end
+    for (int w = 0; w < BZA_WINDOWS; w++) begin
+      if (window_valid[w] && overlap(
+              window_chunk[w*CW+:CW], window_mask[w*MW+:MW], wait_chunk, wait_mask
+          ))
+        wait_window_overlap = 1'b1;
+    end
+  end
+
   // Grants against the tables
   wire host_grant_conflict = read_lock_grant_s2 && class_s2 == BZA_RL_HOST &&
       (request_window_overlap || request_wait_overlap || request_slot_blocked);
   wire prefetch_grant_conflict = read_lock_grant_s2 && class_s2 == BZA_RL_PREFETCH &&
       (request_window_overlap || request_wait_overlap);
   wire window_grant_conflict = window_grant_s2 && (request_window_overlap || request_lock_overlap);
+  wire window_free = window_valid != {BZA_WINDOWS{1'b1}};
 
   // Event targets
   wire done_on_free = pt_rl_done_valid && !slot_is_valid(pt_rl_done_slot, slot_valid);
@@ -370,6 +392,33 @@ module bza_range_lock_chk (
   a_ap_fair :
   assert property (@(posedge clk) disable iff (!rst_n) !(ap_lost_d2 && ap_lost_d1 && ap_lost));
 
+  // Retry of the waiting apply once its range is clear
+  // No window request may sit in stage 2 at the take, because it could use
+  // the last free entry.
+  logic retry_clear_d1;
+  logic retry_clear_d2;
+
+  wire  retry_clear = ap_asked && !ap_asked_d1 && wait_valid && ap_rl_chunk == wait_chunk &&
+      ap_rl_mask == wait_mask && window_free && !wait_lock_overlap && !wait_window_overlap;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retry_clear_d1 <= 1'b0;
+      retry_clear_d2 <= 1'b0;
+    end else begin
+      retry_clear_d1 <= retry_clear;
+      retry_clear_d2 <= retry_clear_d1;
+    end
+  end
+
+  // Window grants are exact
+  a_window_grant_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(ap_asked_d1 && window_free && !request_window_overlap && !request_lock_overlap &&
+        !window_grant_s2));
+  a_retry_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) !retry_clear_d2 || rl_ap_rsp_grant);
+
   // Responses exactly two cycles after a lock handshake
   a_rd_rsp_timing :
   assert property (@(posedge clk) disable iff (!rst_n) rl_rd_rsp_valid == rd_asked_d2);
@@ -385,6 +434,8 @@ module bza_range_lock_chk (
   assert property (@(posedge clk) disable iff (!rst_n) rd_asked |-> ##2 rl_rd_rsp_valid);
   a_ap_rsp_follows :
   assert property (@(posedge clk) disable iff (!rst_n) ap_asked |-> ##2 rl_ap_rsp_valid);
+  a_retry_granted_seq :
+  assert property (@(posedge clk) disable iff (!rst_n) retry_clear |-> ##2 rl_ap_rsp_grant);
   a_in_fair_seq :
   assert property (@(posedge clk) disable iff (!rst_n) in_lost ##1 in_lost |=> !in_lost);
 `endif
@@ -401,6 +452,8 @@ module bza_range_lock_chk (
   cover property (@(posedge clk) disable iff (!rst_n) &window_valid);
   c_all_locks_held :
   cover property (@(posedge clk) disable iff (!rst_n) &lock_valid);
+  c_retry_granted :
+  cover property (@(posedge clk) disable iff (!rst_n) retry_clear_d2);
 
   /* verilator lint_on SYNCASYNCNET */
 

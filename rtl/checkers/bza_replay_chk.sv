@@ -28,6 +28,7 @@ module bza_replay_chk (
     input logic [31:0] rp_rel_ppa,
     input logic [2:0] rp_rel_reason,
     input logic [63:0] rp_rel_seq,
+    input logic rp_busy,
     input logic rp_done,
     input logic rp_quiesced,
     input logic rp_init_valid,
@@ -181,6 +182,24 @@ module bza_replay_chk (
       rp_done
   ) |-> fetch_idle && w_open == 0 && b_open == 0 && !rp_ar_valid && !rp_aw_valid);
 
+  // Stop within the bound after a power failure
+  // The bound is 280 A + 2 R + 147 cycles, taken at the memory envelope that
+  // the memory port checker allows (A = 8, R = 256).
+  localparam int QUIESCE_BOUND = 280 * 8 + 2 * 256 + 147;
+
+  int busy_taken;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) busy_taken <= 0;
+    else busy_taken <= (pw_taken && rp_busy) ? busy_taken + 1 : 0;
+  end
+
+  a_quiesce_bound :
+  assert property (busy_taken <= QUIESCE_BOUND)
+  else $error("replay still busy %0d cycles after the power failure", busy_taken);
+  a_quiesced_at_stop :
+  assert property (pw_taken && $fell(rp_busy) |-> rp_quiesced);
+
   // Cover the main outcomes
   c_release :
   cover property (rp_rel_valid && ra_rp_rel_ready);
@@ -221,6 +240,7 @@ bind bza_replay bza_replay_chk u_replay_chk (
     .rp_rel_ppa(rp_rel_ppa),
     .rp_rel_reason(rp_rel_reason),
     .rp_rel_seq(rp_rel_seq),
+    .rp_busy(rp_busy),
     .rp_done(rp_done),
     .rp_quiesced(rp_quiesced),
     .rp_init_valid(rp_init_valid),
