@@ -30,54 +30,54 @@ test plan's cover points.
 Cover points
 ------------
 
-=========================  ====================================================
-Test                       Cover point that must be reached, or the test fails
-=========================  ====================================================
-``reverse_order``          overlapping writes whose programs finish in reverse
-                           order
-``read_states``            a read accepted while the write is pending, ready,
-                           sequenced, durable, applying and freed
-``read_step_aside``        reads of other ranges passing a read held by a
-                           durable write, within the specification's bound; a
-                           free read passing three held reads, and free reads
-                           waiting behind a full retry buffer
-``read_mix``               a read that waited on a durable write, was passed
-                           by a later read before that write was applied, and
-                           returned the write's new mapping
-``intake_at_sequence``     an overlapping intake in the cycle the older write
-                           is sequenced
-``prefetch_vs_apply``      a prefetch finishing while an overlapping apply waits
-``ring_full``              records waiting for ring space at the reserve
-``axi_errors``             two journal records in flight at a write error; a
-                           read error
-``gc_vs_prefetch``         a GC remap before, during, at the last beat of and
-                           after a prefetch, and against a durable and an
-                           applying commit
-``fail_last_entry``        a failure on the last MU after all others passed
-``fail_abort_outstanding`` an abort with programs outstanding
-``abort_prefetch_held``    an abort whose programs have all ended while its
-                           prefetch data is held back in the DRAM, with a read
-                           of the range completing during the hold
-``journal_write_error``    a later record in flight when the error returns
-``power_mid_record``       a cut with a journal record half written
-``power_torn_r2``          two records in flight at a hard cut
-``power_replay_cuts``      power failing again at several points of replay
-``power_glitch``           a low one cycle shorter than DEBOUNCE and one
-                           exactly as long
-``power_reserve_full``     a power failure with the ring at the reserve and
-                           64 full slots
-``power_apply_pause``      a power failure with 16 overlapping durable records
-                           held by APPLY_PAUSE
-``power_ppa_reuse``        a PPA released by an overwrite, granted again once
-                           the head has passed that record and mapped to
-                           another LPN, then a warned and a hard cut before
-                           the next checkpoint
-``power_cut_campaign``     2,000 cuts over 40 seeds: warned, hard and during
-                           replay. On odd seeds the flash model grants
-                           released PPAs again, and a reused PPA must be
-                           checked after a replay
-``random_reach`` (unit)    16 range-lock races, each hit at least once
-=========================  ====================================================
+==========================  =====================================================
+Test                        Cover point that must be reached, or the test fails
+==========================  =====================================================
+``reverse_order``           overlapping writes whose programs finish in reverse
+                            order
+``read_states``             a read accepted while the write is pending, ready,
+                            sequenced, durable, applying and freed
+``read_step_aside``         reads of other ranges passing a read held by a
+                            durable write, within the specification's bound; a
+                            free read passing three held reads, and free reads
+                            waiting behind a full retry buffer
+``read_mix``                a read that waited on a durable write, was passed
+                            by a later read before that write was applied, and
+                            returned the write's new mapping
+``intake_at_sequence``      an overlapping intake in the cycle the older write
+                            is sequenced
+``prefetch_vs_apply``       a prefetch finishing while an overlapping apply waits
+``ring_full``               records waiting for ring space at the reserve
+``axi_errors``              two journal records in flight at a write error; a
+                            read error
+``gc_vs_prefetch``          a GC remap before, during, at the last beat of and
+                            after a prefetch, and against a durable and an
+                            applying commit
+``fail_last_entry``         a failure on the last MU after all others passed
+``fail_abort_outstanding``  an abort with programs outstanding
+``abort_prefetch_held``     an abort whose programs have all ended while its
+                            prefetch data is held back in the DRAM, with a read
+                            of the range completing during the hold
+``journal_write_error``     a later record in flight when the error returns
+``power_mid_record``        a cut with a journal record half written
+``power_torn_r2``           two records in flight at a hard cut
+``power_replay_cuts``       power failing again at several points of replay
+``power_glitch``            a low one cycle shorter than DEBOUNCE and one
+                            exactly as long
+``power_reserve_full``      a power failure with the ring at the reserve and
+                            64 full slots
+``power_apply_pause``       a power failure with 16 overlapping durable records
+                            held by APPLY_PAUSE
+``power_ppa_reuse``         a PPA released by an overwrite, granted again once
+                            the head has passed that record and mapped to
+                            another LPN, then a warned and a hard cut before
+                            the next checkpoint
+``power_cut_campaign``      2,000 cuts over 40 seeds: warned, hard and during
+                            replay. On odd seeds the flash model grants
+                            released PPAs again, and a reused PPA must be
+                            checked after a replay
+``random_reach`` (unit)     16 range-lock races, each hit at least once
+==========================  =====================================================
 
 Line and branch coverage of ``rtl/`` is measured by ``make coverage`` under
 Verilator over the whole top-level list except the power-cut campaign, and
