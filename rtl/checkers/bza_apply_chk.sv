@@ -266,23 +266,35 @@ module bza_apply_chk (
 
   // Supply owed write data
   // A burst whose address the memory port took gets its W beats with gaps of
-  // at most two cycles.
-  int w_owed;
-  int w_starved;
+  // at most two cycles. The bound holds while the shadow map keeps its own
+  // guarantee of refusing a new-PPA read at most one cycle in a row, so a
+  // gap in which a unit testbench refused longer is not judged.
+  int   w_owed;
+  int   w_starved;
+  logic new_refused;
+  logic sm_kept;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       w_owed <= 0;
       w_starved <= 0;
+      new_refused <= 1'b0;
+      sm_kept <= 1'b1;
     end else begin
       w_owed <= w_owed + int'(ap_aw_valid && ax_ap_aw_ready)
           - int'(ap_w_valid && ax_ap_w_ready && ap_w_last);
       w_starved <= (w_owed == 0 || ap_w_valid) ? 0 : w_starved + 1;
+      new_refused <= ap_sm_new_rd_valid && !sm_ap_new_rd_ready;
+      if (new_refused && ap_sm_new_rd_valid && !sm_ap_new_rd_ready) begin
+        sm_kept <= 1'b0;
+      end else if (w_owed == 0 || ap_w_valid) begin
+        sm_kept <= 1'b1;
+      end
     end
   end
 
   a_w_supply_gap :
-  assert property (w_starved <= 2);
+  assert property (w_starved <= 2 || !sm_kept);
 
 endmodule
 
