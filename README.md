@@ -90,7 +90,7 @@ step are listed in `tools/README.rst`.
 |---|---|---|---|
 | Single-entry commit rate | 1 per 64 cycles | 64.0 cycles per command | `make test` (`target_single`) |
 | 32-entry commit rate | 1 per 160 cycles | 160.0 cycles per command | `make test` (`target_32`) |
-| Last program completion to completion posted | 300 cycles | 129 cycles worst | `make test` (`target_latency`) |
+| Last program completion to completion posted | 300 cycles | 130 cycles worst | `make test` (`target_latency`) |
 | `power_fail_n` to `quiesce_done`, 64 slots of 32 entries | 4,096 cycles | 2,175 cycles worst of five mixes | `make test` (`power_quiesce_bound`) |
 | Same-range stream of 32-entry commands | reported only | 203 cycles per command | `make test` (`target_same_range`) |
 | Read of a clear range while a read is stepped aside | 300 cycles (the specification's bound) | 142 cycles worst | `make test` (`read_step_aside`) |
