@@ -385,28 +385,34 @@ Erase rule
 ~~~~~~~~~~
 
 A victim is finished when its scan has ended, none of its in-flight entries
-is left, and its LANDED answers are matched by as many GC_SOURCE releases into
-it. The collector keeps that balance per victim because Bzura-AWC does not
-order an answer against its release. At the finish the collector reads the
-victim's count:
+is left, and every LANDED answer is matched by a GC_SOURCE release into it.
+The collector keeps that balance (LANDED answers minus GC_SOURCE releases) per
+victim because Bzura-AWC does not order an answer against its release, and the
+finish waits while it is above 0. A balance below 0 does not hold the finish,
+because a GC_SOURCE release of a remap from before a collector reset, or one
+sent again by replay, can reach a later victim of the same superblock. Safety
+rests on the count. At the finish the collector reads the victim's count:
 
 * below 0: the victim becomes STUCK, STUCK is logged and IRQ bit 2 is set;
 * above 0: it waits up to SETTLE cycles for trailing releases, checking the
   count at least every 64 cycles and at the end. If the count reaches 0 it
   goes on as below. If it is still above 0 at the end, the victim is scanned
   again, up to RESCAN_LIMIT times, and after that it becomes STUCK;
-* 0: it becomes ERASING and takes an erase-wait entry.
+* 0: once all four FLOOR registers have been written since reset
+  (STATUS.FLOORS_OK), it becomes ERASING and takes an erase-wait entry. Until
+  then it waits at the finish.
 
 The erase-wait entry records, for each shard, the highest ``rel_seq`` taken on
-that shard's release lane so far. The running maximum of each shard starts
+that shard's release lane up to and including the cycle in which the entry
+is taken. An entry taken before the floors would record a maximum that
+misses the releases to be replayed, so no entry is taken before them. The running maximum of each shard starts
 from the shard's FLOOR register, which firmware writes after every reset of
 the collector (that shard's next sequence number minus one), because releases
 made before the reset can still be replayed. A floor write raises the
 maximum to the floor if it is lower. Entries wait in order, and the oldest is
 erased only when all of these hold:
 
-1. no erase starts before all four FLOOR registers have been written since
-   reset (STATUS.FLOORS_OK);
+1. all four FLOOR registers have been written since reset;
 2. for every shard, HEAD_SEQ of that shard, which firmware writes after each
    checkpoint, is above the recorded maximum, so replay after a cut cannot map
    or release a PPA of the superblock again;
@@ -446,7 +452,11 @@ seal inputs and the table keep working, so firmware can still read counts.
 
 The collector keeps no persistent state. Its table is lost at the cut, and
 firmware rebuilds it at mount with table writes under CTRL.HOLD and recounts.
-Bzura-AWC's journal carries every remap.
+Bzura-AWC's journal carries every remap. A count that firmware writes must
+include every release still to come into the superblock, and replay sends
+again the releases of every record after the checkpointed head. A count taken
+from the L2P table after replay, as a recount gives it, is therefore one low
+for each such release still to arrive, and firmware must add them.
 
 A reset of the collector alone, while the shards run, drops its in-flight
 entries, its victims and its free FIFO. Answers and completions that arrive
@@ -454,7 +464,18 @@ afterwards for unknown tags are logged and dropped. The destinations of those
 copies stay counted in their superblock until firmware recounts it, and a
 victim in progress stays VICTIM in firmware's rebuilt table unless firmware
 declares it otherwise. After the reset firmware must write all four FLOOR
-registers before any erase can start.
+registers before any victim can take an erase-wait entry.
+
+Every destination dropped by a reset or a cut while its copy waited for its
+remap stays counted in the GC open superblock. The allocator must therefore
+keep a reserve of at least MAX_INFLIGHT destinations for each reset or cut it
+has to survive before firmware recounts, or a later victim can wait for a
+destination forever.
+
+Firmware must write a HEAD_SEQ only for a head whose records have released
+every PPA to the collector. A release lost at a cut after its record passed
+the head is never sent again, and its superblock then stays one high and ends
+STUCK.
 
 Interactions
 ------------
@@ -470,6 +491,8 @@ These are the outcomes where requests meet on one superblock, PPA or LPN.
   OVERWRITTEN.
 * A release into a victim or ERASING superblock is counted like any other. A
   count below 0 at the finish or before the erase makes the superblock STUCK.
+* The fence is requested only after the HEAD_SEQ condition holds, so a fence
+  acknowledge always follows the last release that the erase depends on.
 * A firmware table change and a release of the same superblock are both
   applied, in either order. A firmware write of an absolute count is taken
   only while CTRL.HOLD is set, because it would otherwise race with releases

@@ -2,7 +2,7 @@
 # Protocol model checks
 #
 # Usage: dv/protocol/run.sh [BUILD_DIR]
-# Builds every configuration of the two Murphi models with rumur, runs it and
+# Builds every configuration of the Murphi models with rumur, runs it and
 # fails if a check fails, a run is cut off by the time limit, or a variant
 # that must show a counterexample passes.
 
@@ -12,6 +12,7 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 build=${1:-$root/build/model}
 limit=${MODEL_TIME_LIMIT:-300}
 threads=${MODEL_THREADS:-3}
+only=${MODEL_ONLY:-}
 mkdir -p "$build"
 
 for tool in rumur cc timeout; do
@@ -29,6 +30,9 @@ failed=0
 run() {
   local name=$1 model=$2 expect=$3
   shift 3
+  if [ -n "$only" ] && ! [[ $name =~ $only ]]; then
+    return
+  fi
   local source="$build/$name.m"
   cp "$root/dv/protocol/$model" "$source"
   local setting key value
@@ -117,6 +121,19 @@ run msg_grant_order bza_messages.m fail \
   POWER_FAIL=false PROGRAM_FAILS=false GC_REMAPS=false AXI_ERRORS=false REPLAY_CHECK=false GRANT_IN_ORDER=false
 run pipe_no_patch bza_range_lock_pipe.m fail PATCH_AHEAD=false
 run pipe_late_events bza_range_lock_pipe.m fail EVENTS_IN_STAGE2=false
+
+# Collector erase safety against one shard
+run gc_erase bza_gc_erase.m pass
+run gc_erase_normal bza_gc_erase.m pass POWER_CUT=false COLLECTOR_RESET=false
+run gc_erase_two_cuts bza_gc_erase.m pass MAX_CUTS=2
+
+# Collector variants that must show the counterexamples listed in the README
+run gc_no_head_check bza_gc_erase.m fail HEAD_CHECK=false
+run gc_no_floor bza_gc_erase.m fail FLOOR=false
+run gc_entry_before_floor bza_gc_erase.m fail FLOOR_BEFORE_ENTRY=false
+run gc_snapshot_at_finish bza_gc_erase.m fail SNAPSHOT_AT_ZERO=false COLLECTOR_RESET=false RESERVE=1
+run gc_no_read_fence bza_gc_erase.m fail READ_FENCE=false
+run gc_balance_exact bza_gc_erase.m fail BALANCE_SURPLUS_OK=false
 
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
