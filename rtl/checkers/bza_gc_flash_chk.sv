@@ -1,0 +1,194 @@
+// Collector flash port checker
+
+module bza_gc_flash_chk (
+    clk,
+    rst_n,
+    cr_frozen,
+    sc_fl_valid,
+    fl_sc_ready,
+    fl_sc_cpl_valid,
+    mv_fl_valid,
+    fl_mv_ready,
+    fl_mv_cpl_valid,
+    mv_fl_cpl_ready,
+    er_fl_valid,
+    fl_er_ready,
+    fl_er_cpl_valid,
+    fcmd_ready,
+    fcmd_valid,
+    fcmd_op,
+    fcmd_tag,
+    fcmd_src,
+    fcmd_dst,
+    fcpl_valid,
+    fcpl_tag,
+    fcpl_ready,
+    load_busy,
+    erase_busy
+);
+
+  `include "bza_gc_params.vh"
+  `include "bza_gc_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic cr_frozen;
+  input logic sc_fl_valid;
+  input logic fl_sc_ready;
+  input logic fl_sc_cpl_valid;
+  input logic mv_fl_valid;
+  input logic fl_mv_ready;
+  input logic fl_mv_cpl_valid;
+  input logic mv_fl_cpl_ready;
+  input logic er_fl_valid;
+  input logic fl_er_ready;
+  input logic fl_er_cpl_valid;
+  input logic fcmd_ready;
+  input logic fcmd_valid;
+  input logic [BZA_GC_FOP_W-1:0] fcmd_op;
+  input logic [BZA_GC_FTAG_W-1:0] fcmd_tag;
+  input logic [BZA_GC_PPA_W-1:0] fcmd_src;
+  input logic [BZA_GC_PPA_W-1:0] fcmd_dst;
+  input logic fcpl_valid;
+  input logic [BZA_GC_FTAG_W-1:0] fcpl_tag;
+  input logic fcpl_ready;
+  input logic load_busy;
+  input logic erase_busy;
+
+  /* verilator lint_off SYNCASYNCNET */
+
+  wire cmd_take = fcmd_valid && fcmd_ready;
+  wire cpl_take = fcpl_valid && fcpl_ready;
+
+  // Quiet in reset
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      quiet_in_reset :
+      assert (!fcmd_valid && !fcpl_ready && !fl_sc_ready && !fl_mv_ready && !fl_er_ready)
+      else $error("flash port valid or ready high in reset");
+    end
+  end
+
+  // Command held until taken
+  command_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fcmd_valid && !fcmd_ready |=> fcmd_valid && $stable(
+      {fcmd_op, fcmd_tag, fcmd_src, fcmd_dst}
+  ))
+  else $error("flash command changed while waiting");
+
+  // No new command once frozen
+  // The slice may still hold a command from before the freeze.
+  no_command_after_freeze :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      cr_frozen
+  ) && cr_frozen && !$past(
+      fcmd_valid
+  ) |-> !fcmd_valid)
+  else $error("flash command started after the freeze");
+
+  // Command fields by operation
+  load_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fcmd_valid && fcmd_op == BZA_GC_FOP_LOAD_P2L |->
+      fcmd_tag == BZA_GC_FTAG_LOAD_P2L && fcmd_src[BZA_GC_OFF_W-1:0] == '0 && fcmd_dst == '0)
+  else $error("LOAD_P2L command with a wrong tag or address");
+
+  erase_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fcmd_valid && fcmd_op == BZA_GC_FOP_ERASE |->
+      fcmd_tag == BZA_GC_FTAG_ERASE && fcmd_src[BZA_GC_OFF_W-1:0] == '0 && fcmd_dst == '0)
+  else $error("ERASE command with a wrong tag or address");
+
+  copy_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fcmd_valid && fcmd_op == BZA_GC_FOP_COPY |-> !fcmd_tag[BZA_GC_FTAG_W-1])
+  else $error("COPY command with a tag outside the copy class");
+
+  no_other_op :
+  assert property (@(posedge clk) disable iff (!rst_n) fcmd_valid |-> fcmd_op != 2'd3)
+  else $error("flash command with an unknown operation");
+
+  // One grant at a time
+  one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {fl_sc_ready, fl_mv_ready, fl_er_ready}
+  ))
+  else $error("flash port granted two issuers at once");
+
+  // Unique copy tags among outstanding copies
+  logic [255:0] copy_open;
+  logic load_open;
+  logic erase_open;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_open  <= '0;
+      load_open  <= 1'b0;
+      erase_open <= 1'b0;
+    end else begin
+      if (cmd_take && fcmd_op == BZA_GC_FOP_COPY) begin
+        copy_open[fcmd_tag[7:0]] <= 1'b1;
+      end
+      if (cpl_take && !fcpl_tag[BZA_GC_FTAG_W-1]) begin
+        copy_open[fcpl_tag[7:0]] <= 1'b0;
+      end
+      if (cmd_take && fcmd_op == BZA_GC_FOP_LOAD_P2L) begin
+        load_open <= 1'b1;
+      end else if (cpl_take && fcpl_tag == BZA_GC_FTAG_LOAD_P2L) begin
+        load_open <= 1'b0;
+      end
+      if (cmd_take && fcmd_op == BZA_GC_FOP_ERASE) begin
+        erase_open <= 1'b1;
+      end else if (cpl_take && fcpl_tag == BZA_GC_FTAG_ERASE) begin
+        erase_open <= 1'b0;
+      end
+    end
+  end
+
+  copy_tag_unique :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_take && fcmd_op == BZA_GC_FOP_COPY |-> !copy_open[fcmd_tag[7:0]])
+  else $error("COPY tag reused while outstanding");
+
+  load_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_take && fcmd_op == BZA_GC_FOP_LOAD_P2L |-> !load_open)
+  else $error("second LOAD_P2L while one is outstanding");
+
+  erase_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_take && fcmd_op == BZA_GC_FOP_ERASE |-> !erase_open)
+  else $error("second ERASE while one is outstanding");
+
+  // Busy covers the outstanding single commands
+  load_busy_covers :
+  assert property (@(posedge clk) disable iff (!rst_n) load_open |-> load_busy)
+  else $error("LOAD_P2L outstanding but not marked busy");
+
+  erase_busy_covers :
+  assert property (@(posedge clk) disable iff (!rst_n) erase_open |-> erase_busy)
+  else $error("ERASE outstanding but not marked busy");
+
+  // Completions reach one reader at most
+  completion_routed_once :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {fl_sc_cpl_valid, fl_mv_cpl_valid, fl_er_cpl_valid}
+  ))
+  else $error("flash completion routed to two readers");
+
+  // Coverage
+  c_three_requests :
+  cover property (@(posedge clk) disable iff (!rst_n) sc_fl_valid && mv_fl_valid && er_fl_valid);
+  c_copy_completion_held :
+  cover property (@(posedge clk) disable iff (!rst_n) fl_mv_cpl_valid && !mv_fl_cpl_ready);
+  c_unknown_tag :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cpl_take && fcpl_tag[BZA_GC_FTAG_W-1] && !(fcpl_tag == BZA_GC_FTAG_LOAD_P2L && load_busy) &&
+      !(fcpl_tag == BZA_GC_FTAG_ERASE && erase_busy));
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+bind bza_gc_flash bza_gc_flash_chk u_gc_flash_chk (.*);
