@@ -85,6 +85,7 @@ releases in front of the update pipeline. ``rel_ready`` is low while that FIFO
 is full, while CTRL.HOLD is set, before STATUS.INIT_DONE and in reset. A
 RETIRED release waits at the head of its FIFO while the bad-page FIFO is full,
 so a full bad-page output holds back the lanes only through their own FIFOs.
+Releases already in a FIFO are still applied while CTRL.HOLD is set.
 
 Seal input
 ~~~~~~~~~~
@@ -328,7 +329,9 @@ entry with the lowest count, the lowest index on a tie. Counts of SEALED
 superblocks only fall, so the result's count when the pass ends is at most the
 count that every superblock that stayed SEALED through the pass had when the
 pass began. A superblock sealed during a pass can be missed until the next
-pass. A result whose count is above VICTIM_MAX_VALID is not used. The result
+pass. A forced pass makes one claim attempt, and a refused claim starts a new
+pass only while collection runs. No pass or claim starts once a power failure
+is taken. A result whose count is above VICTIM_MAX_VALID is not used. The result
 is claimed (SEALED to VICTIM) in the update pipeline, which checks that it is
 still SEALED; if it is not, a new pass starts. The next pass runs while the
 current victim is being relocated, and its claimed result waits until the
@@ -346,7 +349,15 @@ that holds an LPN becomes an L2P read at its shard's table, with up to twelve
 outstanding. When the L2P entry equals the MU's PPA, the MU is valid and is
 relocated. Otherwise it is skipped: the MU was overwritten, or its new
 mapping is durable but not yet applied (the rescan covers the second case).
-Entries at offsets from SB_PAGES on are not read.
+Entries at offsets from SB_PAGES on are not read. SB_PAGES is sampled when a
+scan starts, and P2L_BUF and L2P_BASE must not change while STATUS.SCANNING is
+set.
+
+An error response on a summary read stops the scan from issuing further
+reads. Reads already issued return, valid MUs found by them are still
+relocated, and the scan then ends as failed, which counts like a victim whose
+count did not settle (rescan or STUCK). An error response on an L2P read skips
+that MU and does not fail the scan.
 
 A valid MU takes a free in-flight entry (its index is the GC tag and the low
 bits of the flash tag) and a destination PPA from the grant input, and a COPY
@@ -443,7 +454,9 @@ Power failure and reset
 
 ``power_fail_n`` passes a two-flop synchronizer and a debounce. A low run is
 taken on its DEBOUNCE-th cycle, and a shorter run is counted as a glitch
-(CNT_GLITCHES). Once a power failure is taken, STATUS.FROZEN and IRQ bit 4 are
+(CNT_GLITCHES). The take falls DEBOUNCE + 1 cycles after the pin falls,
+counting the synchronizer, and no glitch is counted after it. Once a power
+failure is taken, STATUS.FROZEN and IRQ bit 4 are
 set until reset, and no new AXI read, flash command, remap request, fence
 request or free offer starts from the fourth cycle after the take. A valid
 already raised stays until its transfer. Outstanding AXI reads, flash
@@ -509,10 +522,14 @@ Registers
 
 The registers are 32 bits wide. Unmapped addresses, reads of write-only
 registers and writes to read-only registers complete with PSLVERR, and such a
-read returns 0. PSTRB selects the bytes written. A 64-bit register is read as
-LO then HI. Reading LO captures HI in a holding register, which the HI read
-returns. Writing LO stages the low half, and writing HI commits both halves
-at once, so the collector never sees half of a new value.
+read returns 0. PSTRB selects the bytes written, and a byte whose strobe is low
+keeps its value (a pulse or command field in such a byte reads as 0). A
+refusal is judged on the value the register would hold after the byte merge.
+``pready`` is also low in the first cycle after reset. A 64-bit register is
+read as LO then HI. Reading LO returns the committed low half and captures the
+high half in a holding register of that pair, which the HI read returns.
+Writing LO stages the low half, and writing HI commits both halves at once, so
+the collector never sees half of a new value.
 
 ===========  ===================  ======  =================================================
 Offset       Name                 Access  Fields (reset value)
@@ -578,7 +595,10 @@ Offset       Name                 Access  Fields (reset value)
 0x140        CNT_GLITCHES         RO      power_fail_n lows shorter than DEBOUNCE
 ===========  ===================  ======  =================================================
 
-The counters are 32 bits, wrap, and clear on CTRL.CLEAR_COUNTERS. A write of
+The counters are 32 bits, wrap, and clear on CTRL.CLEAR_COUNTERS. They read 0
+in the cycle after the clear and count the events from that cycle on. An
+event in the same cycle as a write of 1 to its IRQ_STATUS bit leaves the bit
+set. A write of
 HEAD_SEQ_HI or FLOOR_HI takes effect in the following cycle. STATUS.IDLE is
 high while no victim is in progress, no scan or recount runs and the
 erase-wait queue is empty. IRQ_STATUS bits are set by their event and cleared
@@ -592,7 +612,8 @@ Firmware reads and changes entries through TBL_ARG, TBL_CMD and TBL_RESULT.
 Writing TBL_CMD starts one operation, which goes through the update pipeline
 like any other update. TBL_RESULT.BUSY is high until it ends, within 64
 cycles, and then TBL_RESULT holds the state and count after the operation and
-IRQ bit 5 is set. A write of TBL_CMD while BUSY is refused with PSLVERR.
+IRQ bit 5 is set. TBL_RESULT reads 0x8000_0000 while BUSY. A write of TBL_CMD
+while BUSY is refused with PSLVERR.
 
 ======  ======  ================================================================
 Op      Name    Effect
