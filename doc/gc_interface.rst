@@ -431,7 +431,9 @@ erased only when all of these hold:
 4. the read fence has been acknowledged after the conditions above held, so
    no NAND read translated before its release is still pending.
 
-Then ERASE is issued, within 64 cycles of the fence acknowledge while the
+A victim or an erase-wait entry whose superblock firmware has meanwhile moved
+to another state (a table change refused by its expected state) is dropped
+without a log entry. Then ERASE is issued, within 64 cycles of the fence acknowledge while the
 flash command stream accepts. A passing erase makes the superblock FREE with a
 count of 0 and pushes it into the free FIFO. A failing one makes it BAD, logs
 ERASE_FAIL and sets IRQ bit 3. One erase is outstanding at a time.
@@ -591,7 +593,7 @@ Offset       Name                 Access  Fields (reset value)
 0x130        CNT_STUCK            RO      superblocks made STUCK
 0x134        CNT_ERASES           RO      ERASE commands issued
 0x138        CNT_ERASE_FAILS      RO      erases that failed
-0x13C        CNT_FREED            RO      superblocks offered on the free output
+0x13C        CNT_FREED            RO      superblocks taken from the free output
 0x140        CNT_GLITCHES         RO      power_fail_n lows shorter than DEBOUNCE
 ===========  ===================  ======  =================================================
 
@@ -599,7 +601,8 @@ The counters are 32 bits, wrap, and clear on CTRL.CLEAR_COUNTERS. They read 0
 in the cycle after the clear and count the events from that cycle on. An
 event in the same cycle as a write of 1 to its IRQ_STATUS bit leaves the bit
 set. A write of
-HEAD_SEQ_HI or FLOOR_HI takes effect in the following cycle. STATUS.IDLE is
+HEAD_SEQ_HI or FLOOR_HI takes effect in the following cycle, and
+STATUS.FLOORS_OK shows the last floor written within 4 cycles. STATUS.IDLE is
 high while no victim is in progress, no scan or recount runs and the
 erase-wait queue is empty. IRQ_STATUS bits are set by their event and cleared
 by writing 1. ``irq`` is high while any bit is set in both IRQ_STATUS and
