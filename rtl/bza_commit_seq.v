@@ -69,24 +69,29 @@ module bza_commit_seq (
   `include "bza_params.vh"
   `include "bza_defs.vh"
 
+  // Sizes, reduced only by the proofs
+  parameter integer SLOTS = BZA_SLOTS;
+  parameter integer SLOT_W = BZA_SLOT_W;
+  parameter integer BACKLOG = BZA_APPLY_BACKLOG;
+
   input wire clk;
   input wire rst_n;
   input wire in_alloc_valid;
-  input wire [BZA_SLOT_W-1:0] in_alloc_slot;
+  input wire [SLOT_W-1:0] in_alloc_slot;
   input wire [BZA_LPN_W-1:0] in_alloc_lpn;
   input wire [BZA_COUNT_W-1:0] in_alloc_count;
   input wire [BZA_CHUNK_MUS-1:0] in_alloc_mask;
   input wire [BZA_HTAG_W-1:0] in_alloc_tag;
-  input wire [BZA_SLOTS-1:0] rl_ready_vec;
+  input wire [SLOTS-1:0] rl_ready_vec;
   output wire cs_rl_seq_valid;
-  output wire [BZA_SLOT_W-1:0] cs_rl_seq_slot;
+  output wire [SLOT_W-1:0] cs_rl_seq_slot;
   input wire [3:0] pt_retire_cnt;
-  input wire [BZA_SLOTS-1:0] pt_rollback_vec;
-  input wire [BZA_SLOTS-1:0] rl_pf_vec;
+  input wire [SLOTS-1:0] pt_rollback_vec;
+  input wire [SLOTS-1:0] rl_pf_vec;
   output wire cs_pt_retire_take_valid;
   output wire [3:0] cs_pt_retire_take_cnt;
   output wire cs_pt_rollback_take_valid;
-  output wire [BZA_SLOT_W-1:0] cs_pt_rollback_take_slot;
+  output wire [SLOT_W-1:0] cs_pt_rollback_take_slot;
   output wire cs_jw_valid;
   input wire jw_cs_ready;
   output wire [1:0] cs_jw_type;
@@ -94,7 +99,7 @@ module bza_commit_seq (
   output wire [BZA_SEQ_W-1:0] cs_jw_seq;
   output wire [BZA_RING_OFF_W-1:0] cs_jw_off;
   output wire [BZA_REC_LEN_W-1:0] cs_jw_len;
-  output wire [BZA_SLOT_W-1:0] cs_jw_slot;
+  output wire [SLOT_W-1:0] cs_jw_slot;
   output wire [BZA_LPN_W-1:0] cs_jw_aux;
   output wire [BZA_COUNT_W-1:0] cs_jw_count;
   output wire [BZA_CHUNK_MUS-1:0] cs_jw_mask;
@@ -103,10 +108,10 @@ module bza_commit_seq (
   output wire [BZA_PPA_W-1:0] cs_jw_gc_src;
   output wire [BZA_PPA_W-1:0] cs_jw_gc_dst;
   output wire [BZA_GC_TAG_W-1:0] cs_jw_gc_tag;
-  output wire [BZA_SLOTS-1:0] cs_jw_sum_slots;
+  output wire [SLOTS-1:0] cs_jw_sum_slots;
   output wire [BZA_ROW_BITS-1:0] cs_jw_gc_drop;
   input wire jw_cs_info_rd_valid;
-  input wire [BZA_SLOT_W-1:0] jw_cs_info_rd_slot;
+  input wire [SLOT_W-1:0] jw_cs_info_rd_slot;
   output wire [BZA_CHUNK_MUS-1:0] cs_jw_info_mask;
   input wire [BZA_RING_OFF_W-1:0] cr_head_off;
   input wire [BZA_SEQ_W-1:0] cr_head_seq;
@@ -134,18 +139,20 @@ module bza_commit_seq (
   output wire [BZA_GC_TAG_W-1:0] cs_gc_err_tag;
 
   localparam integer INFO_W = BZA_LPN_W + BZA_COUNT_W + BZA_CHUNK_MUS + BZA_HTAG_W;
-  localparam integer PREFIX_LEVELS = BZA_SLOT_W;
+  localparam integer PREFIX_LEVELS = SLOT_W;
   localparam integer FREE_W = BZA_RING_OFF_W + 1;
   localparam integer SPAN_W = BZA_GROUP_W + 1;
   localparam integer GC_CNT_W = $clog2(BZA_GC_QUEUE_DEPTH + 1);
   localparam integer DROP_W = BZA_GC_QUEUE_DEPTH * BZA_PPA_W;
-  localparam integer NORMAL_LIMIT_BEATS = BZA_RING_BEATS - 1 - BZA_SUMMARY_RESERVE;
+  localparam integer SUMMARY_RESERVE = 2 + BZA_GROUPS * SLOTS + (BZA_RETIRE_DEPTH + 3) / 4
+      + (BZA_GC_QUEUE_DEPTH + 3) / 4;
+  localparam integer NORMAL_LIMIT_BEATS = BZA_RING_BEATS - 1 - SUMMARY_RESERVE;
   localparam integer SUMMARY_LIMIT_BEATS = BZA_RING_BEATS - 1;
-  localparam integer RESERVE_LIMIT_BEATS = BZA_RING_BEATS - BZA_SUMMARY_RESERVE;
+  localparam integer RESERVE_LIMIT_BEATS = BZA_RING_BEATS - SUMMARY_RESERVE;
   localparam [FREE_W-1:0] NORMAL_LIMIT = NORMAL_LIMIT_BEATS[FREE_W-1:0];
   localparam [FREE_W-1:0] SUMMARY_LIMIT = SUMMARY_LIMIT_BEATS[FREE_W-1:0];
   localparam [FREE_W-1:0] RESERVE_LIMIT = RESERVE_LIMIT_BEATS[FREE_W-1:0];
-  localparam [4:0] BACKLOG_LIMIT = BZA_APPLY_BACKLOG[4:0];
+  localparam [4:0] BACKLOG_LIMIT = BACKLOG[4:0];
   localparam [BZA_REC_LEN_W-1:0] RECORD_OVERHEAD = 2;
   localparam [BZA_REC_LEN_W-1:0] GC_RECORD_LEN = 3;
 
@@ -154,14 +161,14 @@ module bza_commit_seq (
   localparam KIND_ROLLBACK = 1'b1;
 
   // Index of the one set bit
-  function [BZA_SLOT_W-1:0] onehot_index;
-    input [BZA_SLOTS-1:0] onehot;
+  function [SLOT_W-1:0] onehot_index;
+    input [SLOTS-1:0] onehot;
     integer slot;
     begin
-      onehot_index = {BZA_SLOT_W{1'b0}};
-      for (slot = 0; slot < BZA_SLOTS; slot = slot + 1) begin
+      onehot_index = {SLOT_W{1'b0}};
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
         if (onehot[slot]) begin
-          onehot_index = onehot_index | slot[BZA_SLOT_W-1:0];
+          onehot_index = onehot_index | slot[SLOT_W-1:0];
         end
       end
     end
@@ -195,11 +202,11 @@ module bza_commit_seq (
   wire [INFO_W-1:0] info_rd_data;
   reg read_valid_s1;
   reg read_kind_s1;
-  reg [BZA_SLOT_W-1:0] read_slot_s1;
+  reg [SLOT_W-1:0] read_slot_s1;
   wire read_move;
 
   bza_ram_1r1w #(
-      .DEPTH(BZA_SLOTS),
+      .DEPTH(SLOTS),
       .WIDTH(INFO_W),
       .LANES(1)
   ) u_slot_info (
@@ -217,41 +224,41 @@ module bza_commit_seq (
   // A picked slot stays masked until its ready bit falls, which is one cycle
   // after cs_rl_seq, so the registered copy of the vector cannot pick it twice.
   // Rollback slots are masked the same way until their take clears the bit.
-  reg [BZA_SLOTS-1:0] ready_q;
-  reg [BZA_SLOTS-1:0] picked_q;
-  reg [BZA_SLOTS-1:0] above_last_q;
-  reg [BZA_SLOTS-1:0] rollback_q;
-  reg [BZA_SLOTS-1:0] rollback_picked_q;
+  reg [SLOTS-1:0] ready_q;
+  reg [SLOTS-1:0] picked_q;
+  reg [SLOTS-1:0] above_last_q;
+  reg [SLOTS-1:0] rollback_q;
+  reg [SLOTS-1:0] rollback_picked_q;
 
-  wire [BZA_SLOTS-1:0] request = ready_q & ~picked_q;
-  wire [BZA_SLOTS-1:0] request_above = request & above_last_q;
-  wire [BZA_SLOTS-1:0] candidates = (|request_above) ? request_above : request;
+  wire [SLOTS-1:0] request = ready_q & ~picked_q;
+  wire [SLOTS-1:0] request_above = request & above_last_q;
+  wire [SLOTS-1:0] candidates = (|request_above) ? request_above : request;
 
   // Prefix OR of the candidates below each slot
-  wire [BZA_SLOTS*(PREFIX_LEVELS+1)-1:0] prefix;
-  assign prefix[BZA_SLOTS-1:0] = {candidates[BZA_SLOTS-2:0], 1'b0};
+  wire [SLOTS*(PREFIX_LEVELS+1)-1:0] prefix;
+  assign prefix[SLOTS-1:0] = {candidates[SLOTS-2:0], 1'b0};
 
   genvar level;
   genvar bit_index;
   generate
     for (level = 0; level < PREFIX_LEVELS; level = level + 1) begin : g_prefix
-      for (bit_index = 0; bit_index < BZA_SLOTS; bit_index = bit_index + 1) begin : g_bit
+      for (bit_index = 0; bit_index < SLOTS; bit_index = bit_index + 1) begin : g_bit
         if (bit_index >= (1 << level)) begin : g_or
-          assign prefix[(level+1)*BZA_SLOTS+bit_index] =
-              prefix[level*BZA_SLOTS+bit_index] | prefix[level*BZA_SLOTS+bit_index-(1<<level)];
+          assign prefix[(level+1)*SLOTS+bit_index] =
+              prefix[level*SLOTS+bit_index] | prefix[level*SLOTS+bit_index-(1<<level)];
         end else begin : g_pass
-          assign prefix[(level+1)*BZA_SLOTS+bit_index] = prefix[level*BZA_SLOTS+bit_index];
+          assign prefix[(level+1)*SLOTS+bit_index] = prefix[level*SLOTS+bit_index];
         end
       end
     end
   endgenerate
 
-  wire [BZA_SLOTS-1:0] below_first = prefix[PREFIX_LEVELS*BZA_SLOTS+:BZA_SLOTS];
-  wire [BZA_SLOTS-1:0] grant = candidates & ~below_first;
+  wire [SLOTS-1:0] below_first = prefix[PREFIX_LEVELS*SLOTS+:SLOTS];
+  wire [SLOTS-1:0] grant = candidates & ~below_first;
 
   // Pick the lowest aborted slot
-  wire [BZA_SLOTS-1:0] rollback_request = rollback_q & ~rollback_picked_q;
-  wire [BZA_SLOTS-1:0] rollback_grant = rollback_request & (~rollback_request + 1'b1);
+  wire [SLOTS-1:0] rollback_request = rollback_q & ~rollback_picked_q;
+  wire [SLOTS-1:0] rollback_grant = rollback_request & (~rollback_request + 1'b1);
   wire rollback_any = |rollback_request;
 
   // Pipeline occupancy
@@ -268,22 +275,22 @@ module bza_commit_seq (
   // Pick round robin, aborted slots first
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ready_q <= {BZA_SLOTS{1'b0}};
-      picked_q <= {BZA_SLOTS{1'b0}};
-      above_last_q <= {BZA_SLOTS{1'b0}};
-      rollback_q <= {BZA_SLOTS{1'b0}};
-      rollback_picked_q <= {BZA_SLOTS{1'b0}};
+      ready_q <= {SLOTS{1'b0}};
+      picked_q <= {SLOTS{1'b0}};
+      above_last_q <= {SLOTS{1'b0}};
+      rollback_q <= {SLOTS{1'b0}};
+      rollback_picked_q <= {SLOTS{1'b0}};
       read_valid_s1 <= 1'b0;
       read_kind_s1 <= KIND_COMMIT;
-      read_slot_s1 <= {BZA_SLOT_W{1'b0}};
+      read_slot_s1 <= {SLOT_W{1'b0}};
     end else begin
       ready_q <= rl_ready_vec;
-      picked_q <= (picked_q | (pick_commit ? grant : {BZA_SLOTS{1'b0}})) & rl_ready_vec;
+      picked_q <= (picked_q | (pick_commit ? grant : {SLOTS{1'b0}})) & rl_ready_vec;
       // An aborted slot is rolled back only after its prefetch is complete,
       // because a late prefetch unlock would otherwise mark the slot's next
       // user as prefetched.
       rollback_q <= pt_rollback_vec & rl_pf_vec;
-      rollback_picked_q <= (rollback_picked_q | (pick_rollback ? rollback_grant : {BZA_SLOTS{1'b0}}))
+      rollback_picked_q <= (rollback_picked_q | (pick_rollback ? rollback_grant : {SLOTS{1'b0}}))
           & pt_rollback_vec;
       if (pick_commit) begin
         above_last_q <= below_first;
@@ -307,13 +314,13 @@ module bza_commit_seq (
 
   assign cs_jw_info_mask = info_mask;
 
-  reg [BZA_SLOT_W-1:0] data_slot_s2;
+  reg [SLOT_W-1:0] data_slot_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       data_valid_s2 <= 1'b0;
       data_kind_s2  <= KIND_COMMIT;
-      data_slot_s2  <= {BZA_SLOT_W{1'b0}};
+      data_slot_s2  <= {SLOT_W{1'b0}};
     end else begin
       if (data_free) begin
         data_valid_s2 <= read_move;
@@ -339,7 +346,7 @@ module bza_commit_seq (
   wire freeze_settled = (freeze_age_q == 2'd3);
 
   // Count unsequenced slots and their groups
-  reg [BZA_SLOTS-1:0] unseq_q;
+  reg [SLOTS-1:0] unseq_q;
   reg [BZA_REC_LEN_W-1:0] unseq_groups_q;
   reg alloc_valid_q;
   reg [SPAN_W-1:0] alloc_span_q;
@@ -388,7 +395,7 @@ module bza_commit_seq (
   reg [1:0] rec_type_q;
   reg rec_summary_q;
   reg rec_has_slot_q;
-  reg [BZA_SLOT_W-1:0] rec_slot_q;
+  reg [SLOT_W-1:0] rec_slot_q;
   reg [BZA_LPN_W-1:0] rec_aux_q;
   reg [BZA_COUNT_W-1:0] rec_count_q;
   reg [BZA_CHUNK_MUS-1:0] rec_mask_q;
@@ -399,7 +406,7 @@ module bza_commit_seq (
   reg [BZA_PPA_W-1:0] rec_gc_src_q;
   reg [BZA_PPA_W-1:0] rec_gc_dst_q;
   reg [BZA_GC_TAG_W-1:0] rec_gc_tag_q;
-  reg [BZA_SLOTS-1:0] rec_sum_slots_q;
+  reg [SLOTS-1:0] rec_sum_slots_q;
   reg [BZA_ROW_BITS-1:0] rec_drop_q;
   reg offered_q;
   reg gc_next_q;
@@ -510,7 +517,7 @@ module bza_commit_seq (
   // Load the record fields
   always @(posedge clk) begin
     if (load_summary) begin
-      rec_slot_q <= {BZA_SLOT_W{1'b0}};
+      rec_slot_q <= {SLOT_W{1'b0}};
       rec_aux_q <= release_aux(retire_beats_now, unseq_groups_q, drop_beat_now);
       rec_count_q <= {BZA_COUNT_W{1'b0}};
       rec_mask_q <= {BZA_CHUNK_MUS{1'b0}};
@@ -533,9 +540,9 @@ module bza_commit_seq (
       rec_len_q <= load_rollback ? rollback_len : retire_len;
       rec_retire_q <= retire_cnt_q;
       rec_span_q <= load_rollback ? info_span : {SPAN_W{1'b0}};
-      rec_sum_slots_q <= {BZA_SLOTS{1'b0}};
+      rec_sum_slots_q <= {SLOTS{1'b0}};
     end else if (load_gc) begin
-      rec_slot_q <= {BZA_SLOT_W{1'b0}};
+      rec_slot_q <= {SLOT_W{1'b0}};
       rec_aux_q <= gc_head_lpn;
       rec_count_q <= {{(BZA_COUNT_W - 1) {1'b0}}, 1'b1};
       rec_mask_q <= {{(BZA_CHUNK_MUS - 1) {1'b0}}, 1'b1} << gc_head_lpn[BZA_MU_OFF_W-1:0];
@@ -546,7 +553,7 @@ module bza_commit_seq (
       rec_gc_src_q <= gc_head_src;
       rec_gc_dst_q <= gc_head_dst;
       rec_gc_tag_q <= gc_head_tag;
-      rec_sum_slots_q <= {BZA_SLOTS{1'b0}};
+      rec_sum_slots_q <= {SLOTS{1'b0}};
     end else if (load_commit) begin
       rec_slot_q <= data_slot_s2;
       rec_aux_q <= info_lpn;
@@ -556,7 +563,7 @@ module bza_commit_seq (
       rec_len_q <= commit_len;
       rec_retire_q <= 4'd0;
       rec_span_q <= info_span;
-      rec_sum_slots_q <= {BZA_SLOTS{1'b0}};
+      rec_sum_slots_q <= {SLOTS{1'b0}};
     end
   end
 
@@ -656,7 +663,7 @@ module bza_commit_seq (
       retire_block_q <= 1'b1;
       freeze_age_q <= 2'd0;
       journal_open_q <= 1'b0;
-      unseq_q <= {BZA_SLOTS{1'b0}};
+      unseq_q <= {SLOTS{1'b0}};
       unseq_groups_q <= {BZA_REC_LEN_W{1'b0}};
       alloc_valid_q <= 1'b0;
       alloc_span_q <= {SPAN_W{1'b0}};
@@ -673,9 +680,9 @@ module bza_commit_seq (
       end
 
       // Mark slots not yet in a sequenced record
-      unseq_q <= (unseq_q | (in_alloc_valid ? ({{(BZA_SLOTS - 1) {1'b0}}, 1'b1} << in_alloc_slot)
-          : {BZA_SLOTS{1'b0}})) & ~(go_slot ? ({{(BZA_SLOTS - 1) {1'b0}}, 1'b1} << rec_slot_q)
-          : {BZA_SLOTS{1'b0}});
+      unseq_q <= (unseq_q | (in_alloc_valid ? ({{(SLOTS - 1) {1'b0}}, 1'b1} << in_alloc_slot)
+          : {SLOTS{1'b0}})) & ~(go_slot ? ({{(SLOTS - 1) {1'b0}}, 1'b1} << rec_slot_q)
+          : {SLOTS{1'b0}});
       alloc_valid_q <= in_alloc_valid;
       if (in_alloc_valid) begin
         alloc_span_q <= group_span(in_alloc_lpn[BZA_MU_OFF_W-1:0], in_alloc_count);

@@ -215,7 +215,6 @@ module bza_l2p_read (
   reg [1:0] host_lock_state;
   reg oldest_host;
   reg last_lock_host;
-  reg last_host_retry;
   reg host_from_retry;
   reg [RETRY_W-1:0] host_entry;
   reg [BZA_RLOCK_W:0] locks_held;
@@ -283,7 +282,7 @@ module bza_l2p_read (
   wire retry_ok = |retry_valid;
   wire pf_busy = pf_lock_state != LK_IDLE;
   wire lock_free = (locks_held + {{BZA_RLOCK_W{1'b0}}, pf_busy}) < LOCKS_ALL;
-  wire pick_retry = retry_ok && (!fresh_ok || !last_host_retry);
+  wire pick_retry = retry_ok && (!fresh_ok || !host_from_retry);
   wire [BZA_CHUNK_W-1:0] pick_chunk = pick_retry ? retry_range[retry_pick][RANGE_BITS-1-:BZA_CHUNK_W] : host_range[RANGE_BITS-1-:BZA_CHUNK_W];
   wire [BZA_CHUNK_MUS-1:0] pick_mask = pick_retry ? retry_range[retry_pick][BZA_CHUNK_MUS-1:0] : host_range[BZA_CHUNK_MUS-1:0];
 
@@ -305,7 +304,6 @@ module bza_l2p_read (
       rl_mask <= {BZA_CHUNK_MUS{1'b0}};
       rl_lock <= {BZA_RLOCK_W{1'b0}};
       last_lock_host <= 1'b0;
-      last_host_retry <= 1'b0;
       host_from_retry <= 1'b0;
       host_entry <= {RETRY_W{1'b0}};
       retry_next <= {RETRY_W{1'b0}};
@@ -326,7 +324,6 @@ module bza_l2p_read (
         rl_mask <= pick_mask;
         rl_lock <= {BZA_RLOCK_W{1'b0}};
         last_lock_host <= 1'b1;
-        last_host_retry <= pick_retry;
         host_from_retry <= pick_retry;
         host_entry <= pick_retry ? retry_pick : retry_free;
         if (pick_retry) begin

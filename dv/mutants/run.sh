@@ -16,6 +16,8 @@ shift
 table="$here/mutants.tsv"
 jobs=${JOBS:-$(nproc 2>/dev/null || echo 4)}
 limit=${MUTANT_TIMEOUT:-600}
+# Build each test with two jobs, since JOBS tests already run side by side
+build_jobs=${MUTANT_BUILD_JOBS:-2}
 
 # Read the table
 declare -A file line class old new test arguments waiver
@@ -54,7 +56,7 @@ run_test() {
   local tree=$1 script=$2 args=$3 out=$4 log=$5
   local extra=()
   [ "$args" != "-" ] && read -r -a extra <<<"$args"
-  timeout --kill-after=10 "$limit" "$tree/$script" "$out" "${extra[@]}" >"$log" 2>&1
+  JOBS=$build_jobs timeout --kill-after=10 "$limit" "$tree/$script" "$out" "${extra[@]}" >"$log" 2>&1
   local code=$?
   if [ $code -eq 0 ]; then
     echo pass
