@@ -296,8 +296,9 @@ module bza_axi_port_chk (
   // These are the bounds proved for the port, checked here only while the
   // memory keeps to its own bounds (every AW, W and AR accepted within
   // ACCEPT_BOUND cycles, the tracked write and read answered within
-  // RESPONSE_BOUND cycles). A wait during which the memory broke its bound is
-  // skipped.
+  // RESPONSE_BOUND cycles). A wait or tracked transfer is skipped from the
+  // cycle in which the memory breaks one of these bounds on it, as the proof
+  // drops a trace at the step that breaks an assumption.
   localparam integer ACCEPT_BOUND = 8;
   localparam integer RESPONSE_BOUND = 256;
   localparam integer AW_BOUND = 2 * ACCEPT_BOUND - 1;
@@ -499,6 +500,16 @@ module bza_axi_port_chk (
   int axi_ahead[3];
   int port_ahead[3];
 
+  // Mark a tracked write late from the cycle the memory breaks a bound on it
+  logic [2:0] track_late_now;
+
+  always_comb begin
+    for (int writer = 0; writer < 3; writer++) begin
+      track_late_now[writer] = track_on_axi[writer] ?
+          !track_answered[writer] && track_axi_age[writer] >= RESPONSE_BOUND : w_late;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lasts_in_stage <= 0;
@@ -545,10 +556,7 @@ module bza_axi_port_chk (
             axi_ahead[writer] <= axi_ahead[writer] - 1;
           track_age[writer] <= track_age[writer] + 1;
           if (track_on_axi[writer]) track_axi_age[writer] <= track_axi_age[writer] + 1;
-          if ((!track_on_axi[writer] && w_late) ||
-              (track_on_axi[writer] && !track_answered[writer] &&
-               track_axi_age[writer] >= RESPONSE_BOUND))
-            track_late[writer] <= 1'b1;
+          if (track_late_now[writer]) track_late[writer] <= 1'b1;
         end
       end
     end
@@ -556,9 +564,9 @@ module bza_axi_port_chk (
 
   write_response_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (!track_on[0] || track_age[0] <= B_BOUND || track_late[0]) &&
-      (!track_on[1] || track_age[1] <= B_BOUND || track_late[1]) &&
-      (!track_on[2] || track_age[2] <= B_BOUND || track_late[2]))
+      (!track_on[0] || track_age[0] <= B_BOUND || track_late[0] || track_late_now[0]) &&
+      (!track_on[1] || track_age[1] <= B_BOUND || track_late[1] || track_late_now[1]) &&
+      (!track_on[2] || track_age[2] <= B_BOUND || track_late[2] || track_late_now[2]))
   else $error("write response not delivered within %0d cycles of its last W beat", B_BOUND);
 
   // Track one read at a time
@@ -582,6 +590,7 @@ module bza_axi_port_chk (
       ax_ap_r_valid && ax_ap_r_last && ax_ap_r_rtag == read_tag :
       (read_owner == 2'd2) ? ax_rp_r_valid && ax_rp_r_last && ax_rp_r_rtag == read_tag :
       ax_rd_r_valid && ax_rd_r_last && ax_rd_r_rtag == read_tag;
+  wire read_late_now = read_on_axi ? !read_answered && read_axi_age >= RESPONSE_BOUND : ar_late;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -625,15 +634,14 @@ module bza_axi_port_chk (
         if (axi_r_last_fire && read_on_axi && axi_rid == read_id) read_answered <= 1'b1;
         if (read_answered) read_delivery <= read_delivery + 1;
         if (read_answered && read_delivery == 1) read_on <= 1'b0;
-        if ((!read_on_axi && ar_late) ||
-            (read_on_axi && !read_answered && read_axi_age >= RESPONSE_BOUND))
-          read_late <= 1'b1;
+        if (read_late_now) read_late <= 1'b1;
       end
     end
   end
 
   read_response_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) !read_on || read_age <= R_BOUND || read_late)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !read_on || read_age <= R_BOUND || read_late || read_late_now)
   else $error("read not delivered within %0d cycles of its AR", R_BOUND);
 
   read_delivered_to_owner :

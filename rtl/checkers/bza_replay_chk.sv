@@ -183,19 +183,110 @@ module bza_replay_chk (
   ) |-> fetch_idle && w_open == 0 && b_open == 0 && !rp_ar_valid && !rp_aw_valid);
 
   // Stop within the bound after a power failure
-  // The bound is 280 A + 2 R + 147 cycles, taken at the memory envelope that
-  // the memory port checker allows (A = 8, R = 256).
-  localparam int QUIESCE_BOUND = 280 * 8 + 2 * 256 + 147;
+  // The bound is 280 A + 2 R + 147 cycles, where the memory accepts every
+  // request within A cycles and answers within R (A = 8, R = 256, as in the
+  // memory port checker). It holds only while the replay ports see the waits
+  // and response times that the memory port gives at those values, so a stop
+  // during which the memory or a unit testbench broke one of them is not
+  // judged.
+  localparam int ACCEPT_BOUND = 8;
+  localparam int RESPONSE_BOUND = 256;
+  localparam int AR_BOUND = 3 * ACCEPT_BOUND - 1;
+  localparam int AW_BOUND = 2 * ACCEPT_BOUND - 1;
+  localparam int W_BOUND = 2 * ACCEPT_BOUND;
+  localparam int B_BOUND = 2 * ACCEPT_BOUND + RESPONSE_BOUND - 1;
+  localparam int R_BOUND = 2 * ACCEPT_BOUND + RESPONSE_BOUND;
+  localparam int QUIESCE_BOUND = 280 * ACCEPT_BOUND + 2 * RESPONSE_BOUND + 147;
+  localparam int TAGS = 16;
 
-  int busy_taken;
+  // Count the request waits
+  int ar_wait;
+  int aw_wait;
+  int w_wait;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) busy_taken <= 0;
-    else busy_taken <= (pw_taken && rp_busy) ? busy_taken + 1 : 0;
+    if (!rst_n) begin
+      ar_wait <= 0;
+      aw_wait <= 0;
+      w_wait  <= 0;
+    end else begin
+      ar_wait <= (rp_ar_valid && !ax_rp_ar_ready) ? ar_wait + 1 : 0;
+      aw_wait <= (rp_aw_valid && !ax_rp_aw_ready) ? aw_wait + 1 : 0;
+      w_wait  <= (rp_w_valid && !ax_rp_w_ready && w_open != 0) ? w_wait + 1 : 0;
+    end
+  end
+
+  // Time the open reads and the oldest open write
+  // Ages count from the cycle after the AR or the last W beat.
+  logic [31:0] now;
+  logic [TAGS-1:0] read_open;
+  logic [31:0] read_start[TAGS];
+  logic [31:0] write_start[BURSTS];
+  logic [3:0] write_wr;
+  logic [3:0] write_rd;
+
+  wire ar_fire = rp_ar_valid && ax_rp_ar_ready;
+  wire r_done = ax_rp_r_valid && ax_rp_r_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now <= '0;
+      read_open <= '0;
+      write_wr <= '0;
+      write_rd <= '0;
+    end else begin
+      now <= now + 32'd1;
+      for (int tag = 0; tag < TAGS; tag++) begin
+        if (ar_fire && rp_ar_rtag == 4'(tag)) begin
+          read_open[tag]  <= 1'b1;
+          read_start[tag] <= now + 32'd1;
+        end else if (r_done && ax_rp_r_rtag == 4'(tag)) begin
+          read_open[tag] <= 1'b0;
+        end
+      end
+      if (w_done) begin
+        write_start[write_wr] <= now + 32'd1;
+        write_wr <= write_wr + 1'b1;
+      end
+      if (ax_rp_b_valid && b_open != 0) begin
+        write_rd <= write_rd + 1'b1;
+      end
+    end
+  end
+
+  // Flag a wait or response past the port bounds
+  logic read_over;
+
+  always_comb begin
+    read_over = 1'b0;
+    for (int tag = 0; tag < TAGS; tag++) begin
+      if (read_open[tag] && now - read_start[tag] > R_BOUND) read_over = 1'b1;
+    end
+  end
+
+  wire write_over = b_open != 0 && now - write_start[write_rd] > B_BOUND;
+  wire envelope_broken = ar_wait > AR_BOUND || aw_wait > AW_BOUND || w_wait > W_BOUND ||
+      read_over || write_over;
+
+  // Judge a stop only while the envelope held since the take
+  int busy_taken;
+  logic envelope_kept;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_taken <= 0;
+      envelope_kept <= 1'b1;
+    end else if (pw_taken && rp_busy) begin
+      busy_taken <= busy_taken + 1;
+      if (envelope_broken) envelope_kept <= 1'b0;
+    end else begin
+      busy_taken <= 0;
+      envelope_kept <= 1'b1;
+    end
   end
 
   a_quiesce_bound :
-  assert property (busy_taken <= QUIESCE_BOUND)
+  assert property (busy_taken <= QUIESCE_BOUND || !envelope_kept || envelope_broken)
   else $error("replay still busy %0d cycles after the power failure", busy_taken);
   a_quiesced_at_stop :
   assert property (pw_taken && $fell(rp_busy) |-> rp_quiesced);
@@ -209,6 +300,8 @@ module bza_replay_chk (
   cover property ($rose(rp_done));
   c_quiesced :
   cover property ($rose(rp_quiesced));
+  c_quiesce_judged :
+  cover property (pw_taken && $fell(rp_busy) && envelope_kept);
 
 endmodule
 
