@@ -26,15 +26,15 @@ if [ ${#cases[@]} -eq 0 ]; then
   exit 1
 fi
 
-# List the bound checkers present now, or take a given list
+# List the bound checkers of this block, or take a given list
 if [ -n "${CHECKERS:-}" ]; then
   cp "$CHECKERS" "$build/checkers.f"
 else
-  find "$root/rtl/checkers" -name '*.sv' 2>/dev/null | sort > "$build/checkers.f"
+  find "$root/rtl/checkers" -name '*.sv' ! -name 'bza_gc_*' 2>/dev/null | sort > "$build/checkers.f"
 fi
 echo "checkers: $(wc -l < "$build/checkers.f")"
 
-options=(--cc --exe --build -j 8 --assert --x-initial unique --x-assign unique -O2
+options=(--cc --exe --build -j "$jobs" --assert --x-initial unique --x-assign unique -O2
   -Wno-fatal -Wno-lint -Wno-style --top-module bza_awc_top --Mdir "$build/obj"
   -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1" -CFLAGS "-I$root/dv/tb" -CFLAGS "-I$root/dv/model" -CFLAGS "-I$root/sw")
 if [ "${COVERAGE:-0}" = 1 ]; then

@@ -6,7 +6,7 @@ set -eu
 build=${1:-build/unit/journal}
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
-jobs=$(nproc 2>/dev/null || echo 4)
+jobs=${JOBS:-$(nproc 2>/dev/null || echo 4)}
 mkdir -p "$build"
 
 common="--cc --exe --build -j $jobs --assert --x-assign unique --x-initial unique

@@ -7,7 +7,7 @@ build=${1:?usage: run.sh BUILD_DIR [CYCLES]}
 cycles=${2:-40000}
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
-jobs=$(nproc 2>/dev/null || echo 4)
+jobs=${JOBS:-$(nproc 2>/dev/null || echo 4)}
 
 for slots in 64 4; do
   out="$build/slots$slots"

@@ -6,7 +6,7 @@ set -eu
 build=${1:-build/replay}
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
-jobs=$(nproc 2>/dev/null || echo 4)
+jobs=${JOBS:-$(nproc 2>/dev/null || echo 4)}
 mkdir -p "$build"
 
 echo "replay: building the testbench"

@@ -8,7 +8,7 @@ seeds=${2:-"1 2"}
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
 rtl="$root/rtl"
-jobs=$(nproc 2>/dev/null || echo 4)
+jobs=${JOBS:-$(nproc 2>/dev/null || echo 4)}
 
 # Build one testbench into its own folder
 build_tb() {
