@@ -156,7 +156,7 @@ module bza_gc_erase_slot (
   wire settle_read = !req_q && !wait_q && (settle_end || (read_gap == READ_GAP_LAST));
 
   // Decide where a count above 0 goes once settling is over
-  wire retry = ((phase_q == P_DRAIN) && !scan_ok && drained) ||
+  wire retry = ((phase_q == P_DRAIN) && !scan_ok && drained && matched) ||
       ((phase_q == P_SETTLE) && rsp_here && still_victim && !count_below && !count_zero &&
        final_read);
 
