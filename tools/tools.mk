@@ -4,14 +4,15 @@
 # The chip rules refuse undriven and multiply driven nets and logic loops, and
 # --no-latches refuses every latch. The run record makes a run that could not
 # decide exit non-zero rather than pass.
-ELAB_CHECK = gatesyn --run-record $(ELAB_DIR)/$(1).run.json lint --top $(TOP) \
+# $(1) names the run and $(2) is the top.
+ELAB_CHECK = gatesyn --run-record $(ELAB_DIR)/$(1).run.json lint --top $(2) \
 	--rules chip --no-latches --lists $(ELAB_DIR)/$(1)_
 ELAB_TRUSTED = --ours
 
-# Synthesize
-SYNTHESIZE = gatesyn --run-record $(SYNTH_DIR)/run.json tools/synth.tcl
+# Synthesize into folder $(1)
+SYNTHESIZE = gatesyn --run-record $(1)/run.json tools/synth.tcl
 
-# Summarize a synthesis run
+# Summarize the synthesis run in folder $(1)
 # The report slack takes ideal clocks and fan-out wires before repair. The
 # layout estimate (FLOW-040) adds wires, the clock tree and port buffers.
 SYNTH_SUMMARY = \
@@ -19,13 +20,13 @@ SYNTH_SUMMARY = \
 	  -e 's/^area /synth: area (um2) /p' \
 	  -e 's/^worst slack /synth: worst setup slack, ideal clock (ps) /p' \
 	  -e 's/^total negative slack /synth: total negative slack, ideal clock (ps) /p' \
-	  $(SYNTH_DIR)/results.txt; \
+	  $(1)/results.txt; \
 	sed -n -e 's/.*\[FLOW-040\] /synth: layout estimate: /p' \
 	  -e 's/.*\[FLOW-046\] the latest path runs /synth: latest estimated path runs /p' \
-	  $(SYNTH_DIR)/synth.log; \
-	awk '$$1 ~ /^fake/ { print "synth: macros " $$2 " x" $$1 }' $(SYNTH_DIR)/cells.txt; \
+	  $(1)/synth.log; \
+	awk '$$1 ~ /^fake/ { print "synth: macros " $$2 " x" $$1 }' $(1)/cells.txt; \
 	awk '/slack -/ && shown < 10 { sub(/^Endpoint /, ""); print "synth: failing " $$0; shown++ }' \
-	  $(SYNTH_DIR)/endpoints.txt
+	  $(1)/endpoints.txt
 
 # Choose the testbench simulator
 # The team simulator takes Verilator's options and C++ harnesses. Give
