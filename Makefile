@@ -1,4 +1,4 @@
-# Bzura-AWC build and checks
+# Bzura-AWC and Bzura-GC build and checks
 
 TOP := bza_awc_top
 RTL_LIST := rtl/bza_awc.f
@@ -7,11 +7,18 @@ SDC := syn/bza_awc.sdc
 LINT_WAIVERS := rtl/lint/bza_awc.vlt
 MACRO_MODELS := rtl/syn/fakeregfile_128x64.v rtl/syn/fakeregfile_64x64.v
 
+# The collector, built and checked beside the controller
+GC_TOP := bza_gc_top
+GC_RTL_LIST := rtl/bza_gc.f
+GC_SYN_LIST := rtl/bza_gc_syn.f
+GC_LINT_WAIVERS := rtl/lint/bza_gc.vlt
+
 BUILD := build
 CI_TARGETS ?= lint test elab coverage mutants formal
 LINT_DIR := $(BUILD)/lint
 ELAB_DIR := $(BUILD)/elab
 SYNTH_DIR := $(BUILD)/synth
+GC_SYNTH_DIR := $(BUILD)/synth_gc
 PNR_DIR = $(abspath $(BUILD)/pnr)
 
 # List the sources of each build
@@ -19,6 +26,13 @@ list_sources = $(shell sed -e 's/\#.*//' -e '/^[[:space:]]*+/d' -e '/^[[:space:]
 RTL_SOURCES = $(call list_sources,$(RTL_LIST))
 SYN_SOURCES = $(call list_sources,$(SYN_LIST))
 CHECKERS = $(wildcard rtl/checkers/*.sv)
+GC_RTL_SOURCES = $(call list_sources,$(GC_RTL_LIST))
+GC_SYN_SOURCES = $(call list_sources,$(GC_SYN_LIST))
+
+# Give each block the checkers of its own modules
+# The register slice is shared, so both builds bind its checker.
+GC_CHECKERS = $(wildcard rtl/checkers/bza_gc_*.sv) rtl/checkers/bza_reg_slice_chk.sv
+AWC_CHECKERS = $(filter-out rtl/checkers/bza_gc_%,$(CHECKERS))
 FORMAT_SOURCES = $(wildcard rtl/*.v rtl/syn/*.v) $(CHECKERS)
 
 # Point at the ASAP7 slow corner
@@ -47,6 +61,7 @@ include tools/tools.mk
 include syn/units.mk
 
 .PHONY: coverage mutants ci tools-check tool-versions syn-list lint lint-lists lint-format lint-sim lint-syn test elab synth \
+	synth-awc synth-gc \
 	model formal pnr pnr-units clean
 
 # Run the per-landing checks
@@ -92,18 +107,22 @@ lint:
 	if [ $$status -eq 0 ]; then echo "lint: passed"; else echo "lint: FAILED"; fi; \
 	exit $$status
 
-# Check that the two file lists differ only in the RAM wrapper
-lint-lists:
-	@echo "lint: comparing $(RTL_LIST) and $(SYN_LIST)"
-	@sed 's|^rtl/syn/bza_ram_1r1w.v$$|rtl/bza_ram_1r1w.v|' $(SYN_LIST) | diff -u $(RTL_LIST) - \
-	  || { echo "lint: $(SYN_LIST) is out of date, run make syn-list"; exit 1; }
-	@for file in $(RTL_SOURCES) $(SYN_SOURCES); do \
+# Check that each block's two file lists differ only in the RAM wrapper
+check_lists = echo "lint: comparing $(1) and $(2)"; \
+	sed 's|^rtl/syn/bza_ram_1r1w.v$$|rtl/bza_ram_1r1w.v|' $(2) | diff -u $(1) - \
+	  || { echo "lint: $(2) is out of date, run make syn-list"; exit 1; }; \
+	for file in $(call list_sources,$(1)) $(call list_sources,$(2)); do \
 	  test -f $$file || { echo "lint: listed file $$file is missing"; exit 1; }; \
 	done
 
-# Write the synthesis list from the simulation list
+lint-lists:
+	@$(call check_lists,$(RTL_LIST),$(SYN_LIST))
+	@$(call check_lists,$(GC_RTL_LIST),$(GC_SYN_LIST))
+
+# Write the synthesis lists from the simulation lists
 syn-list:
 	sed 's|^rtl/bza_ram_1r1w.v$$|rtl/syn/bza_ram_1r1w.v|' $(RTL_LIST) > $(SYN_LIST)
+	sed 's|^rtl/bza_ram_1r1w.v$$|rtl/syn/bza_ram_1r1w.v|' $(GC_RTL_LIST) > $(GC_SYN_LIST)
 
 # Check the formatting
 lint-format:
@@ -120,9 +139,14 @@ lint-sim:
 	@mkdir -p $(LINT_DIR)
 	@echo "lint: Verilator on the simulation build with its checkers"
 	verilator --lint-only -Wall --assert --Mdir $(LINT_DIR)/verilator_sim $(LINT_WAIVERS) \
-	  -f $(RTL_LIST) $(CHECKERS) --top-module $(TOP)
+	  -f $(RTL_LIST) $(AWC_CHECKERS) --top-module $(TOP)
 	@echo "lint: slang on the simulation build with its checkers"
-	slang -Wextra -Werror -Irtl/include $(RTL_SOURCES) $(CHECKERS) --top $(TOP)
+	slang -Wextra -Werror -Irtl/include $(RTL_SOURCES) $(AWC_CHECKERS) --top $(TOP)
+	@echo "lint: Verilator on the collector's simulation build with its checkers"
+	verilator --lint-only -Wall --assert --Mdir $(LINT_DIR)/verilator_gc_sim $(GC_LINT_WAIVERS) \
+	  -f $(GC_RTL_LIST) $(GC_CHECKERS) --top-module $(GC_TOP)
+	@echo "lint: slang on the collector's simulation build with its checkers"
+	slang -Wextra -Werror -Irtl/include $(GC_RTL_SOURCES) $(GC_CHECKERS) --top $(GC_TOP)
 
 # Lint the synthesis build with the macro models
 lint-syn:
@@ -132,6 +156,11 @@ lint-syn:
 	  -f $(SYN_LIST) $(MACRO_MODELS) --top-module $(TOP)
 	@echo "lint: slang on the synthesis build"
 	slang -Wextra -Werror -Irtl/include $(SYN_SOURCES) $(MACRO_MODELS) --top $(TOP)
+	@echo "lint: Verilator on the collector's synthesis build"
+	verilator --lint-only -Wall --Mdir $(LINT_DIR)/verilator_gc_syn $(GC_LINT_WAIVERS) \
+	  -f $(GC_SYN_LIST) $(MACRO_MODELS) --top-module $(GC_TOP)
+	@echo "lint: slang on the collector's synthesis build"
+	slang -Wextra -Werror -Irtl/include $(GC_SYN_SOURCES) $(MACRO_MODELS) --top $(GC_TOP)
 
 # Run the top-level testbench and the unit tests
 # A missing script is a failure, because a check that cannot run has not passed.
@@ -160,6 +189,14 @@ test:
 	else \
 	  echo "test: dv/tb/run_tests.sh is missing or not executable"; status=1; \
 	fi; \
+	for script in dv/gc_tb/run_tests.sh dv/gc_awc_tb/run.sh; do \
+	  if [ -x $$script ]; then \
+	    echo "test: $$script"; \
+	    VERILATE="$(VERILATE_COMMAND)" $$script $(BUILD)/$$(basename $$(dirname $$script)) || status=1; \
+	  else \
+	    echo "test: $$script is missing or not executable"; status=1; \
+	  fi; \
+	done; \
 	wait; \
 	failed_units=""; \
 	for folder in $$units; do \
@@ -179,29 +216,46 @@ elab:
 	@mkdir -p $(ELAB_DIR)
 	@status=0; \
 	echo "elab: simulation build"; \
-	$(call ELAB_CHECK,sim) -f $(RTL_LIST) || status=1; \
+	$(call ELAB_CHECK,sim,$(TOP)) -f $(RTL_LIST) || status=1; \
 	echo "elab: synthesis build, macros from their models"; \
-	$(call ELAB_CHECK,syn) $(addprefix $(ELAB_TRUSTED) ,$(MACRO_MODELS)) -f $(SYN_LIST) \
+	$(call ELAB_CHECK,syn,$(TOP)) $(addprefix $(ELAB_TRUSTED) ,$(MACRO_MODELS)) -f $(SYN_LIST) \
+	  || status=1; \
+	echo "elab: collector simulation build"; \
+	$(call ELAB_CHECK,gc_sim,$(GC_TOP)) -f $(GC_RTL_LIST) || status=1; \
+	echo "elab: collector synthesis build, macros from their models"; \
+	$(call ELAB_CHECK,gc_syn,$(GC_TOP)) $(addprefix $(ELAB_TRUSTED) ,$(MACRO_MODELS)) -f $(GC_SYN_LIST) \
 	  || status=1; \
 	if [ $$status -eq 0 ]; then echo "elab: passed"; else echo "elab: FAILED"; fi; \
 	exit $$status
 
-# Synthesize the full design at 425 MHz, slow corner
-synth:
-	@test -n "$(FLOW_HOME)" || { echo "synth: set FLOW_HOME to the flow folder of OpenROAD-flow-scripts"; exit 1; }
-	@rm -rf $(SYNTH_DIR) && mkdir -p $(SYNTH_DIR)
-	SYN_TOP=$(TOP) SYN_RESET=rst_n SYN_INCLUDE=rtl/include SYN_FILES="$(SYN_SOURCES)" \
-	SYN_SDC=$(SDC) SYN_OUT=$(SYNTH_DIR) \
-	SYN_LIBS="$(CELL_LIBS) $(MACRO_LIBS)" SYN_DONT_USE="$(DONT_USE)" \
-	SYN_TECH_LEF=$(TECH_LEF) SYN_LEFS="$(CELL_LEF) $(MACRO_LEFS)" \
-	SYN_WIRE_RC=$(PLATFORM_DIR)/setRC.tcl \
-	SYN_TIE_HIGH="TIEHIx1_ASAP7_75t_R H" SYN_TIE_LOW="TIELOx1_ASAP7_75t_R L" \
-	SYN_PORT_BUFFER=BUFx2_ASAP7_75t_R \
-	SYN_EFFORT=$(SYNTH_EFFORT) SYN_THREADS=$(NUM_CORES) \
-	$(SYNTHESIZE) > $(SYNTH_DIR)/synth.log 2>&1 \
-	  || { tail -n 40 $(SYNTH_DIR)/synth.log; echo "synth: FAILED, see $(SYNTH_DIR)/synth.log"; exit 1; }
-	@cp $(SDC) $(SYNTH_DIR)/$(TOP).sdc
-	@$(SYNTH_SUMMARY)
+# Synthesize one block at 425 MHz, slow corner
+# $(1) is the top, $(2) its sources and $(3) the result folder.
+define synthesize_block
+@test -n "$(FLOW_HOME)" || { echo "synth: set FLOW_HOME to the flow folder of OpenROAD-flow-scripts"; exit 1; }
+@rm -rf $(3) && mkdir -p $(3)
+@echo "synth: $(1) into $(3)"
+SYN_TOP=$(1) SYN_RESET=rst_n SYN_INCLUDE=rtl/include SYN_FILES="$(2)" \
+SYN_SDC=$(SDC) SYN_OUT=$(3) \
+SYN_LIBS="$(CELL_LIBS) $(MACRO_LIBS)" SYN_DONT_USE="$(DONT_USE)" \
+SYN_TECH_LEF=$(TECH_LEF) SYN_LEFS="$(CELL_LEF) $(MACRO_LEFS)" \
+SYN_WIRE_RC=$(PLATFORM_DIR)/setRC.tcl \
+SYN_TIE_HIGH="TIEHIx1_ASAP7_75t_R H" SYN_TIE_LOW="TIELOx1_ASAP7_75t_R L" \
+SYN_PORT_BUFFER=BUFx2_ASAP7_75t_R \
+SYN_EFFORT=$(SYNTH_EFFORT) SYN_THREADS=$(NUM_CORES) \
+$(call SYNTHESIZE,$(3)) > $(3)/synth.log 2>&1 \
+  || { tail -n 40 $(3)/synth.log; echo "synth: FAILED, see $(3)/synth.log"; exit 1; }
+@cp $(SDC) $(3)/$(1).sdc
+@$(call SYNTH_SUMMARY,$(3))
+endef
+
+# Synthesize both blocks at full size
+synth: synth-awc synth-gc
+
+synth-awc:
+	$(call synthesize_block,$(TOP),$(SYN_SOURCES),$(SYNTH_DIR))
+
+synth-gc:
+	$(call synthesize_block,$(GC_TOP),$(GC_SYN_SOURCES),$(GC_SYNTH_DIR))
 
 # Lay out every unit and prove each routed netlist equal to its RTL, outside CI
 # Every unit runs even after another fails, so one table shows them all.
@@ -303,7 +357,7 @@ GLS_DIR := $(BUILD)/gls
 GLS_CELL_MODELS = $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v) $(PLATFORM_DIR)/verilog/stdcell/empty.v
 
 .PHONY: gls
-gls: synth
+gls: synth-awc
 	@test -x dv/gls/run.sh || { echo "gls: dv/gls/run.sh is missing"; exit 1; }
 	GLS_VERILATE="$(GLS_VERILATE)" GLS_SIMULATE="$(GLS_SIMULATE)" CELL_MODELS="$(GLS_CELL_MODELS)" \
 	  dv/gls/run.sh $(GLS_DIR) $(SYNTH_DIR)/$(TOP).v $(MACRO_MODELS)
