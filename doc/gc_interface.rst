@@ -479,7 +479,12 @@ afterwards for unknown tags are logged and dropped. The destinations of those
 copies stay counted in their superblock until firmware recounts it, and a
 victim in progress stays VICTIM in firmware's rebuilt table unless firmware
 declares it otherwise. After the reset firmware must write all four FLOOR
-registers before any victim can take an erase-wait entry.
+registers before any victim can take an erase-wait entry. The release and
+seal inputs are ready as soon as the reset sweep ends, so firmware that
+rebuilds the table should write CTRL.HOLD before STATUS.INIT_DONE rises
+(registers can be accessed during the sweep). A release that reaches an ABSENT
+entry is logged (RELEASE_STATE) and counted there, and a later table write
+overwrites that count.
 
 Every destination dropped by a reset or a cut while its copy waited for its
 remap stays counted in the GC open superblock. The allocator must therefore
