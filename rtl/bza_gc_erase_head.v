@@ -94,16 +94,34 @@ module bza_gc_erase_head (
 
   wire rsp_here = rsp_valid && wait_q;
 
+  // Register the head's snapshot
+  // The compares work from a copy of the snapshot to keep the queue's read
+  // multiplexer off the 64-bit compares. The copy's valid and the result both
+  // clear behind a pop, so the result always belongs to the entry now at the
+  // head.
+  reg snap_valid;
+  reg [SH*SEQ_W-1:0] snap_held;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap_valid <= 1'b0;
+    end else begin
+      snap_valid <= head_valid && !head_pop;
+    end
+  end
+
+  always @(posedge clk) begin
+    snap_held <= head_snap;
+  end
+
   // Compare HEAD_SEQ with the snapshot
-  // The result is registered and cleared behind a pop, so it always belongs
-  // to the entry now at the head.
   reg head_passed;
   reg [SH-1:0] shard_passed;
   integer shard;
 
   always @* begin
     for (shard = 0; shard < SH; shard = shard + 1) begin
-      shard_passed[shard] = cr_head_seq[shard*SEQ_W+:SEQ_W] > head_snap[shard*SEQ_W+:SEQ_W];
+      shard_passed[shard] = cr_head_seq[shard*SEQ_W+:SEQ_W] > snap_held[shard*SEQ_W+:SEQ_W];
     end
   end
 
@@ -111,7 +129,7 @@ module bza_gc_erase_head (
     if (!rst_n) begin
       head_passed <= 1'b0;
     end else begin
-      head_passed <= head_valid && !head_pop && (&shard_passed);
+      head_passed <= snap_valid && !head_pop && (&shard_passed);
     end
   end
 

@@ -398,6 +398,8 @@ module bza_gc_move (
   reg [SOURCES-1:0] pick;
   wire [SOURCES-1:0] eligible;
   wire [SH-1:0] answer_known;
+  wire [SH-1:0] answer_slot;
+  wire [(SH+1)*IDX_W-1:0] index_chain;
 
   reg e1_valid;
   reg e1_is_cpl;
@@ -407,6 +409,7 @@ module bza_gc_move (
   reg [1:0] e1_result;
   reg e1_known;
   reg e1_retry;
+  reg e1_slot;
   reg e1_push_req;
   reg e1_push_tbq;
 
@@ -422,6 +425,11 @@ module bza_gc_move (
   wire cpl_known = in_range(cpl_tag) && (ent_state[cpl_index] == ENT_COPYING);
   wire cpl_pass = (cpl_status == BZA_GC_FST_PASS);
   wire [BZA_GC_SHARD_W-1:0] cpl_shard = ent_shard[cpl_index];
+  wire cpl_slot = ent_slot[cpl_index];
+
+  // Gather the picked index as a one-hot multiplexer
+  // The pick is one-hot, so the read address needs no priority chain.
+  assign index_chain[0+:IDX_W] = {IDX_W{pick[0]}} & cpl_index;
 
   // Count the queue room left after stage 1
   wire [REQ_CNT_W:0] cpl_req_fill = {1'b0, req_count[cpl_shard*REQ_CNT_W+:REQ_CNT_W]} +
@@ -446,6 +454,9 @@ module bza_gc_move (
           (ent_shard[ans_index] == source[BZA_GC_SHARD_W-1:0]);
       wire ans_needs_table = (ans_result != BZA_GC_LANDED) && (ans_result != BZA_GC_DROPPED);
       assign answer_known[source] = ans_known;
+      assign answer_slot[source] = ent_slot[ans_index];
+      assign index_chain[(source+1)*IDX_W+:IDX_W] = index_chain[source*IDX_W+:IDX_W] |
+          ({IDX_W{pick[1+source]}} & ans_index);
       assign eligible[1+source] = ans_out_valid[source] && !(e1_valid && e1_tag == ans_tag) &&
           (!ans_known || cr_frozen || !ans_needs_table || tbq_room);
     end
@@ -484,13 +495,14 @@ module bza_gc_move (
     end
   end
 
-  // Select the known and retry bits computed per source
+  // Select the known, retry and slot bits computed per source
   // Looking the entry up again by the picked tag would put a second entry
   // multiplexer behind the arbiter on the stage's critical path.
-  wire [IDX_W-1:0] pick_index = pick_tag[IDX_W-1:0];
+  wire [IDX_W-1:0] pick_index = index_chain[SH*IDX_W+:IDX_W];
   wire pick_known = pick[0] ? cpl_known : ((pick_answer & answer_known) != {SH{1'b0}});
   wire pick_fail = pick[0] && !cpl_pass && (cpl_status != BZA_GC_FST_READ_FAIL);
   wire pick_retry = pick_fail && cpl_known && (ent_fails[cpl_index] < cr_copy_retry);
+  wire pick_slot = pick[0] ? cpl_slot : ((pick_answer & answer_slot) != {SH{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -502,8 +514,11 @@ module bza_gc_move (
 
   // Read the entry for the event
   // Events own the read port, and the copy stage reads in the free cycles.
+  // The enable comes from the queue valids alone to keep the pick off it. A
+  // read that no stage takes is harmless, because the data is used only in
+  // the cycle after an event or a copy read.
   wire copy_read;
-  assign ram_rd_en   = event_take || copy_read;
+  assign ram_rd_en   = cpl_out_valid || (ans_out_valid != {SH{1'b0}}) || dest_out_valid;
   assign ram_rd_addr = event_take ? pick_index : dest_head;
 
   always @(posedge clk or negedge rst_n) begin
@@ -516,6 +531,7 @@ module bza_gc_move (
       e1_result <= 2'd0;
       e1_known <= 1'b0;
       e1_retry <= 1'b0;
+      e1_slot <= 1'b0;
       e1_push_req <= 1'b0;
       e1_push_tbq <= 1'b0;
     end else begin
@@ -527,6 +543,7 @@ module bza_gc_move (
       e1_result <= pick_result;
       e1_known <= pick_known;
       e1_retry <= pick_retry && !cr_frozen;
+      e1_slot <= pick_slot;
       e1_push_req <= event_take && !cr_frozen && pick[0] && pick_known && cpl_pass;
       e1_push_tbq <= event_take && !cr_frozen && pick_known &&
           (pick[0] ? !cpl_pass : (pick_result != BZA_GC_LANDED && pick_result != BZA_GC_DROPPED));
@@ -727,9 +744,9 @@ module bza_gc_move (
   assign mv_alloc_valid = alloc;
   assign mv_alloc_slot = sc_mv_slot;
   assign mv_free_valid = e1_free;
-  assign mv_free_slot = ent_slot[e1_index];
+  assign mv_free_slot = e1_slot;
   assign mv_landed_valid = e1_act && e1_landed;
-  assign mv_landed_slot = ent_slot[e1_index];
+  assign mv_landed_slot = e1_slot;
 
   // Counter events
   assign mv_evt_copy = grant_take;

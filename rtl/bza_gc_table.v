@@ -360,7 +360,9 @@ module bza_gc_table (
       .grant(grant)
   );
 
-  wire upd_pick = (grant != {SOURCES{1'b0}});
+  // The arbiter grants whenever a source asks, so the pick is known without
+  // waiting for the grant.
+  wire upd_pick = choose_en && (src_req != {SOURCES{1'b0}});
   wire [SH-1:0] rel_grant = grant[SH-1:0];
   wire [CLIENTS-1:0] client_grant = grant[SOURCES-1:SRC_CLIENT];
 
@@ -443,7 +445,7 @@ module bza_gc_table (
   reg [7:0] s1_expect;
   reg [SB_W-1:0] s1_sb;
   reg [ARG_W-1:0] s1_arg;
-  reg [ROW_W-1:0] s1_row;
+  reg [ROW_W-1:0] s1_read_row;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -466,9 +468,14 @@ module bza_gc_table (
       s1_expect <= pick_expect;
       s1_sb <= pick_sb;
       s1_arg <= pick_arg_mux;
-      s1_row <= ram_rd_row;
+      s1_read_row <= se_rd_row[ROW_W-1:0];
     end
   end
+
+  // Rebuild the stage-1 row from the registered fields
+  // Loading it from ram_rd_row would hang it on the read address, whose fanout
+  // to every RAM tile is slow.
+  wire [ROW_W-1:0] s1_row = s1_update ? s1_sb[LANE_W+:ROW_W] : s1_read_row;
 
   // Stage 1: turn the request into a count change
   reg [CNT_W-1:0] s1_delta;
@@ -494,9 +501,12 @@ module bza_gc_table (
     end
   end
 
-  // Stage 1: forward the two writes ahead
-  // The write of stage 2 in this cycle and the one of the cycle before both
-  // missed this row's read, so their entries replace the RAM lanes.
+  // Stage 1: forward the writes ahead
+  // The RAM is written in stage 3, so the writes of the two updates ahead in
+  // stage 3 missed this row's read, and their entries replace the RAM lanes
+  // here. The update in stage 2 is only flagged, and stage 2 takes its result
+  // from ahead_entry in the next cycle to keep the stage-2 adder out of this
+  // path.
   reg s2_update;
   reg [SB_W-1:0] s2_sb;
   wire [ENTRY_W-1:0] s2_new_entry;
@@ -504,11 +514,17 @@ module bza_gc_table (
   reg [ROW_W-1:0] ahead_row;
   reg [LANE_W-1:0] ahead_lane;
   reg [ENTRY_W-1:0] ahead_entry;
+  reg older_valid;
+  reg [ROW_W-1:0] older_row;
+  reg [LANE_W-1:0] older_lane;
+  reg [ENTRY_W-1:0] older_entry;
 
   wire [ROW_W-1:0] s2_row = s2_sb[LANE_W+:ROW_W];
   wire [LANE_W-1:0] s2_lane = s2_sb[LANE_W-1:0];
   wire s2_row_hit = s2_update && (s2_row == s1_row);
+  wire s1_same_entry = s2_row_hit && (s2_lane == s1_sb[LANE_W-1:0]);
   wire ahead_row_hit = ahead_valid && (ahead_row == s1_row);
+  wire older_row_hit = older_valid && (older_row == s1_row);
   wire [ROW_BITS-1:0] s1_row_data;
 
   genvar lane;
@@ -516,8 +532,8 @@ module bza_gc_table (
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_forward
       localparam [LANE_W-1:0] LANE_ID = lane;
       assign s1_row_data[lane*ENTRY_W+:ENTRY_W] =
-          (s2_row_hit && s2_lane == LANE_ID) ? s2_new_entry :
           (ahead_row_hit && ahead_lane == LANE_ID) ? ahead_entry :
+          (older_row_hit && older_lane == LANE_ID) ? older_entry :
           ram_rd_data[lane*ENTRY_W+:ENTRY_W];
     end
   endgenerate
@@ -534,10 +550,13 @@ module bza_gc_table (
   reg [7:0] s2_expect;
   reg [ARG_W-1:0] s2_arg;
   reg [ENTRY_W-1:0] s2_old;
+  reg s2_same_entry;
   reg [CNT_W-1:0] s2_delta;
   reg s2_absolute;
   reg rd_out_valid;
   reg [ROW_BITS-1:0] rd_out_data;
+  reg rd_out_patch;
+  reg [LANE_W-1:0] rd_out_patch_lane;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -561,20 +580,35 @@ module bza_gc_table (
       s2_sb <= s1_sb;
       s2_arg <= s1_arg;
       s2_old <= s1_entry;
+      s2_same_entry <= s1_same_entry;
       s2_delta <= s1_delta;
       s2_absolute <= s1_absolute;
     end
     if (s1_read) begin
       rd_out_data <= s1_row_data;
+      rd_out_patch <= s2_row_hit;
+      rd_out_patch_lane <= s2_lane;
     end
   end
 
+  // Patch the row with the write that was in stage 2 beside its read
+  genvar out_lane;
+  generate
+    for (out_lane = 0; out_lane < LANES; out_lane = out_lane + 1) begin : g_patch
+      localparam [LANE_W-1:0] LANE_ID = out_lane;
+      assign tb_se_rd_data[out_lane*ENTRY_W+:ENTRY_W] =
+          (rd_out_patch && rd_out_patch_lane == LANE_ID) ? ahead_entry :
+          rd_out_data[out_lane*ENTRY_W+:ENTRY_W];
+    end
+  endgenerate
+
   assign tb_se_rd_data_valid = rd_out_valid;
-  assign tb_se_rd_data = rd_out_data;
 
   // Stage 2: compute the new entry
-  wire [ST_W-1:0] old_state = s2_old[ENTRY_W-1-:ST_W];
-  wire [CNT_W-1:0] old_count = s2_old[CNT_W-1:0];
+  // An update that follows one to the same entry takes that one's result.
+  wire [ENTRY_W-1:0] s2_entry = s2_same_entry ? ahead_entry : s2_old;
+  wire [ST_W-1:0] old_state = s2_entry[ENTRY_W-1-:ST_W];
+  wire [CNT_W-1:0] old_count = s2_entry[CNT_W-1:0];
   wire [CNT_W-1:0] sum_count = old_count + s2_delta;
   wire expect_hit = s2_expect[old_state];
   wire free_clash = (s2_state == BZA_GC_FREE) &&
@@ -630,12 +664,37 @@ module bza_gc_table (
 
   assign s2_new_entry = {new_state, new_count};
 
-  // Stage 2: write the entry
-  // The sweep clears whole rows, and an update writes its own lane only.
-  wire ram_wr_en = sweep_active || s2_update;
-  wire [ROW_W-1:0] ram_wr_row = sweep_active ? sweep_row : s2_row;
-  wire [LANES-1:0] ram_wr_lanes = sweep_active ? {LANES{1'b1}} : ({{(LANES - 1) {1'b0}}, 1'b1} << s2_lane);
-  wire [ROW_BITS-1:0] ram_wr_data = sweep_active ? {ROW_BITS{1'b0}} : {LANES{s2_new_entry}};
+  // Hold the result for stage 3
+  // These load every cycle, because every use is qualified by its valid. The
+  // missing enable also stops synthesis from merging ahead_row with s3_sb,
+  // whose fanout to the free-list RAM would slow the forward compare.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ahead_valid <= 1'b0;
+      older_valid <= 1'b0;
+    end else begin
+      ahead_valid <= s2_update;
+      older_valid <= ahead_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    ahead_row   <= s2_row;
+    ahead_lane  <= s2_lane;
+    ahead_entry <= s2_new_entry;
+    older_row   <= ahead_row;
+    older_lane  <= ahead_lane;
+    older_entry <= ahead_entry;
+  end
+
+  // Stage 3: write the entry
+  // The write data comes straight from registers because it fans out to every
+  // RAM tile. The sweep clears whole rows, and an update writes its own lane
+  // only.
+  wire ram_wr_en = sweep_active || ahead_valid;
+  wire [ROW_W-1:0] ram_wr_row = sweep_active ? sweep_row : ahead_row;
+  wire [LANES-1:0] ram_wr_lanes = sweep_active ? {LANES{1'b1}} : ({{(LANES - 1) {1'b0}}, 1'b1} << ahead_lane);
+  wire [ROW_BITS-1:0] ram_wr_data = sweep_active ? {ROW_BITS{1'b0}} : {LANES{ahead_entry}};
 
   bza_ram_1r1w #(
       .DEPTH(ROWS),
@@ -651,22 +710,6 @@ module bza_gc_table (
       .rd_addr(ram_rd_row),
       .rd_data(ram_rd_data)
   );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ahead_valid <= 1'b0;
-    end else begin
-      ahead_valid <= s2_update;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (s2_update) begin
-      ahead_row   <= s2_row;
-      ahead_lane  <= s2_lane;
-      ahead_entry <= s2_new_entry;
-    end
-  end
 
   // Stage 3 registers
   reg s3_update;
