@@ -26,8 +26,11 @@ module bza_pwr_ctl_formal (
   localparam integer RESPONSE_BOUND = 110;
 
   // Size the steps after the take
-  // The memory port terms are proved in its own harness. APPLY_STEPS is the
-  // apply engine's own cycles per record, estimated from the RTL.
+  // The memory port terms, the summary offer and the read lock release are
+  // proved in their own harnesses. The drain and the apply step rest on the
+  // journal writer and apply engine links, which are not proved, and
+  // APPLY_STEPS (the apply engine's own cycles per record) is estimated from
+  // the RTL.
   localparam integer BACKLOG = BZA_APPLY_BACKLOG;
   localparam integer COMMIT_BEATS = 2 + BZA_GROUPS;
   localparam integer RELEASE_RECORDS = 4;
@@ -35,16 +38,22 @@ module bza_pwr_ctl_formal (
   localparam integer SUMMARY_BEATS = BZA_SUMMARY_RESERVE;
   localparam integer JOURNAL_QUEUE = 24;
   localparam integer APPLY_STEPS = 16;
+  localparam integer SUMMARY_OFFER = BZA_GC_QUEUE_DEPTH + 2;
+  localparam integer COMPLETION_WAIT = 3;
   localparam integer RESPONSE = 2 * ACCEPT_BOUND + RESPONSE_BOUND - 1;
   localparam integer DRAIN = ACCEPT_BOUND * (BACKLOG * COMMIT_BEATS + RELEASE_RECORDS * RELEASE_BEATS)
       + RESPONSE;
+  localparam integer LOCK_RELEASE = 5 + BZA_RLOCKS * BZA_GROUPS * (COMPLETION_WAIT + 1)
+      + (BZA_RLOCKS + 2) * (3 * ACCEPT_BOUND + 1) + 2 * ACCEPT_BOUND + RESPONSE_BOUND
+      + (BZA_RLOCKS + 2) * 6;
   localparam integer APPLY = BACKLOG * (APPLY_STEPS + 2 * BZA_GROUPS + ACCEPT_BOUND * JOURNAL_QUEUE
       + 2 * ACCEPT_BOUND - 1 + ACCEPT_BOUND + RESPONSE);
-  localparam integer SUMMARY = ACCEPT_BOUND * SUMMARY_BEATS + RESPONSE;
+  localparam integer SUMMARY = SUMMARY_OFFER + ACCEPT_BOUND * SUMMARY_BEATS + RESPONSE;
+  localparam integer BEFORE_APPLY = (DRAIN > LOCK_RELEASE) ? DRAIN : LOCK_RELEASE;
 
-  // Take to end condition: freeze, drain, then the apply step with the
-  // summary beside it
-  parameter integer ENV_BOUND = 4 + DRAIN + ((APPLY > SUMMARY) ? APPLY : SUMMARY);
+  // Take to end condition: freeze, drain and lock release, then the apply
+  // step with the summary beside it
+  parameter integer ENV_BOUND = 4 + BEFORE_APPLY + ((APPLY > SUMMARY) ? APPLY : SUMMARY);
 
   // Synchronized fall to take, take to end condition, end condition to done
   localparam integer SYNC_BOUND = DEBOUNCE_MAX + ENV_BOUND + 1;

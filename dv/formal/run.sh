@@ -44,6 +44,11 @@ jobs=(
   "bza_replay prove"
   "bza_replay prove_slow"
   "bza_replay cover"
+  "bza_commit_seq_summary prove"
+  "bza_commit_seq_summary cover"
+  "bza_l2p_read_release prove"
+  "bza_l2p_read_release prove_slow"
+  "bza_l2p_read_release cover"
 )
 
 # Start every run

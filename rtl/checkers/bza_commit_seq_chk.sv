@@ -43,7 +43,10 @@ module bza_commit_seq_chk (
     gc_req_ready,
     cs_gc_err_valid,
     ap_cs_gc_err_ready,
-    cs_gc_err_tag
+    cs_gc_err_tag,
+    jw_idle,
+    jw_fatal,
+    journal_open_q
 );
 
   `include "bza_params.vh"
@@ -92,6 +95,9 @@ module bza_commit_seq_chk (
   input logic cs_gc_err_valid;
   input logic ap_cs_gc_err_ready;
   input logic [BZA_GC_TAG_W-1:0] cs_gc_err_tag;
+  input logic jw_idle;
+  input logic jw_fatal;
+  input logic journal_open_q;
 
   wire record_go = cs_jw_valid && jw_cs_ready;
   wire init_now = cr_init || rp_init_valid;
@@ -170,6 +176,23 @@ module bza_commit_seq_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       record_go && summary |-> pw_freeze && summaries == 0)
   else $error("summary sequenced before the freeze or twice");
+
+  // Offer the summary once the journal writer is idle
+  // The wait covers the freeze settling and the GC queue being collected.
+  localparam int SUMMARY_BOUND = BZA_GC_QUEUE_DEPTH + 2;
+  wire summary_wait = pw_freeze && journal_open_q && !jw_fatal && jw_idle && summaries == 0 &&
+      !(cs_jw_valid && !summary);
+  int summary_waited;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) summary_waited <= 0;
+    else if (summary_wait && !(cs_jw_valid && summary)) summary_waited <= summary_waited + 1;
+    else summary_waited <= 0;
+  end
+
+  summary_offer_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) summary_waited < SUMMARY_BOUND)
+  else
+    $error("summary not offered within %0d cycles of the journal writer going idle", SUMMARY_BOUND);
 
   slot_table_port_shared :
   assert property (@(posedge clk) disable iff (!rst_n)

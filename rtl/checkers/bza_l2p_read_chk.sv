@@ -48,7 +48,11 @@ module bza_l2p_read_chk (
     locks_held,
     grant_host,
     step_aside,
-    retry_granted
+    retry_granted,
+    ar_ok,
+    unlock_pend,
+    done_valid,
+    post_issue
 );
 
   `include "bza_params.vh"
@@ -102,6 +106,10 @@ module bza_l2p_read_chk (
   input logic grant_host;
   input logic step_aside;
   input logic retry_granted;
+  input logic [BZA_RLOCKS-1:0] ar_ok;
+  input logic [BZA_RLOCKS-1:0] unlock_pend;
+  input logic done_valid;
+  input logic post_issue;
 
   localparam logic [1:0] LK_IDLE = 2'd0;
   localparam logic [1:0] LK_WAIT = 2'd2;
@@ -259,6 +267,98 @@ module bza_l2p_read_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       pw_freeze && !(rd_rl_valid && !rl_rd_ready) |=> !(rd_rl_valid && !rd_rl_unlock))
   else $error("lock request made after the freeze");
+
+  // Read locks after the freeze
+  // At most the host and the prefetch request made before the freeze are
+  // granted after it. Each held lock then moves on at every cycle that the
+  // port, the range lock or the completion output allows.
+  logic frozen_q;
+  int   grants_after_freeze;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frozen_q <= 1'b0;
+      grants_after_freeze <= 0;
+    end else begin
+      frozen_q <= pw_freeze;
+      if (frozen_q && rl_rd_rsp_valid && rl_rd_rsp_grant)
+        grants_after_freeze <= grants_after_freeze + 1;
+    end
+  end
+
+  grants_after_freeze_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) grants_after_freeze <= 2)
+  else $error("%0d read locks granted after the freeze", grants_after_freeze);
+
+  ar_issued_at_once :
+  assert property (@(posedge clk) disable iff (!rst_n) (|ar_ok) && !rd_ar_valid |=> rd_ar_valid)
+  else $error("read AR ready to issue but not raised");
+
+  unlock_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|unlock_pend) && (!rd_rl_valid || rl_rd_ready) |=> rd_rl_valid && rd_rl_unlock)
+  else $error("read unlock pending but not requested");
+
+  // Gaps between handshakes while work is pending
+  // These are the bounds proved for the reader, judged only while the port
+  // takes the AR within 3A - 1 cycles, the range lock takes a request within
+  // 2 and the completion output takes a beat within P. A gap in which a
+  // neighbour was slower is skipped.
+  localparam int ACCEPT_BOUND = 8;
+  localparam int COMPLETION_WAIT = 3;
+  localparam int AR_WAIT = 3 * ACCEPT_BOUND - 1;
+  localparam int LOCK_WAIT = 2;
+  int   ar_gap;
+  int   ar_stall;
+  logic ar_late;
+  int   unlock_gap;
+  int   rl_stall;
+  logic rl_late;
+  int   post_gap;
+  int   cpl_stall;
+  logic cpl_late;
+  wire  ar_work = rd_ar_valid || (|ar_ok);
+  wire  unlock_work = (|unlock_pend) || (rd_rl_valid && rd_rl_unlock);
+  wire  ar_take = rd_ar_valid && ax_rd_ar_ready;
+  wire  unlock_take = rd_rl_valid && rd_rl_unlock && rl_rd_ready;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_gap <= 0;
+      ar_stall <= 0;
+      ar_late <= 1'b0;
+      unlock_gap <= 0;
+      rl_stall <= 0;
+      rl_late <= 1'b0;
+      post_gap <= 0;
+      cpl_stall <= 0;
+      cpl_late <= 1'b0;
+    end else begin
+      ar_stall <= (rd_ar_valid && !ax_rd_ar_ready) ? ar_stall + 1 : 0;
+      rl_stall <= (rd_rl_valid && !rl_rd_ready) ? rl_stall + 1 : 0;
+      cpl_stall <= (rd_cpl_valid && !ca_rd_cpl_ready) ? cpl_stall + 1 : 0;
+      ar_gap <= (ar_work && !ar_take) ? ar_gap + 1 : 0;
+      ar_late <= ar_work && !ar_take && (ar_late || ar_stall >= AR_WAIT);
+      unlock_gap <= (unlock_work && !unlock_take) ? unlock_gap + 1 : 0;
+      rl_late <= unlock_work && !unlock_take && (rl_late || rl_stall >= LOCK_WAIT);
+      post_gap <= (done_valid && !post_issue) ? post_gap + 1 : 0;
+      cpl_late <= done_valid && !post_issue && (cpl_late || cpl_stall >= COMPLETION_WAIT);
+    end
+  end
+
+  ar_gap_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_late || ar_gap <= AR_WAIT + 1)
+  else $error("read AR work waited %0d cycles", ar_gap);
+
+  unlock_gap_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) rl_late || unlock_gap <= 2 * LOCK_WAIT + 1)
+  else $error("read unlock waited %0d cycles", unlock_gap);
+
+  post_gap_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_late || post_gap <= COMPLETION_WAIT)
+  else $error("finished read waited %0d cycles to post a beat", post_gap);
+
+  post_waits_on_completion :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid && !post_issue |-> rd_cpl_valid)
+  else $error("finished read waits with the completion output empty");
 
   // Stepped-aside reads
   c_stepped_aside_then_granted :
