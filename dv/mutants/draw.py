@@ -9,11 +9,14 @@ import subprocess
 import sys
 import tempfile
 
-EXCLUDED = {"bza_awc_top.v", "bza_ram_1r1w.v", "bza_fifo.v", "bza_sync.v"}
+EXCLUDED = {"bza_awc_top.v", "bza_gc_top.v", "bza_ram_1r1w.v", "bza_fifo.v", "bza_sync.v"}
 
 # Unit test of each file
 # The shadow map script takes its seed list, and one seed is enough here.
-ARGUMENTS = {"dv/unit/shadow_map/run.sh": "1"}
+# The collector's flash port has no unit test, so its mutants run the
+# collector's top-level tests that drive every command class.
+ARGUMENTS = {"dv/unit/shadow_map/run.sh": "1",
+             "dv/gc_tb/run_tests.sh": "^gc_(smoke|relocate_answers|copy_program_fail|erase_head|unknown_tags)$"}
 TESTS = [
     (r"bza_(apply|ap_\w+)\.v", "dv/unit/apply/run.sh"),
     (r"bza_axi_port\.v", "dv/unit/axi_port/run.sh"),
@@ -27,6 +30,13 @@ TESTS = [
     (r"bza_reg_slice\.v", "dv/unit/reg_slice/run.sh"),
     (r"bza_rel_arb\.v", "dv/unit/rel_arb/run.sh"),
     (r"bza_(replay|rp_\w+)\.v", "dv/unit/replay/run.sh"),
+    (r"bza_gc_table(_\w+)?\.v", "dv/unit/gc_table/run.sh"),
+    (r"bza_gc_select\.v", "dv/unit/gc_select/run.sh"),
+    (r"bza_gc_(scan|axi_rd)\.v", "dv/unit/gc_scan/run.sh"),
+    (r"bza_gc_move\.v", "dv/unit/gc_move/run.sh"),
+    (r"bza_gc_erase(_\w+)?\.v", "dv/unit/gc_erase/run.sh"),
+    (r"bza_gc_csr(_\w+)?\.v", "dv/unit/gc_csr/run.sh"),
+    (r"bza_gc_flash\.v", "dv/gc_tb/run_tests.sh"),
 ]
 
 SKIP_START = re.compile(
