@@ -52,6 +52,7 @@ CELL_LEF := $(PLATFORM_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef
 DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_EFFORT ?= 2
 NUM_CORES ?= $(shell nproc)
+TEST_JOBS ?= $(NUM_CORES)
 
 # Share the cores between the layouts that run at once
 PNR_JOBS ?= 2
@@ -192,7 +193,8 @@ test:
 	for script in dv/gc_tb/run_tests.sh dv/gc_awc_tb/run.sh; do \
 	  if [ -x $$script ]; then \
 	    echo "test: $$script"; \
-	    VERILATE="$(VERILATE_COMMAND)" $$script $(BUILD)/$$(basename $$(dirname $$script)) || status=1; \
+	    JOBS=$(TEST_JOBS) VERILATE="$(VERILATE_COMMAND)" $$script $(BUILD)/$$(basename $$(dirname $$script)) \
+	      || status=1; \
 	  else \
 	    echo "test: $$script is missing or not executable"; status=1; \
 	  fi; \

@@ -1,4 +1,9 @@
-# Bzura-AWC
+# Bzura-AWC and Bzura-GC
+
+This repository holds two blocks of an enterprise SSD controller's flash
+translation layer. Bzura-AWC is released at 1.0. Bzura-GC, the drive's garbage
+collector, is its first companion block and is described in its own section
+below.
 
 Bzura-AWC is a power-fail-safe atomic write controller for one LBA shard of an
 NVMe SSD's flash translation layer. It keeps 64 atomic writes of up to 32
@@ -7,15 +12,16 @@ each finished command in a persistent journal, and only then changes the L2P
 table, so an overlapping read or a power cut sees all of a command or none of
 it. Host data never passes through the block. It moves mappings only.
 
-The RTL is Verilog-2005 under `rtl/`, the testbench is a C++ harness under
+The RTL is Verilog-2005 under `rtl/`, the testbenches are C++ harnesses under
 `dv/`, and the documents are under `doc/`:
 
 | Document | Contents |
 |---|---|
-| `doc/interface.rst` | ports, record formats, ordering rules, registers (the specification) |
-| `doc/microarchitecture.rst` | units, their interfaces and pipelines |
-| `doc/design_review.rst` | review findings with their fixes and covering tests |
-| `doc/verification.rst` | testbench, cover points and the other checks |
+| `doc/interface.rst` | Bzura-AWC's ports, record formats, ordering rules, registers (the specification) |
+| `doc/microarchitecture.rst` | Bzura-AWC's units, their interfaces and pipelines |
+| `doc/design_review.rst` | Bzura-AWC's review findings with their fixes and covering tests |
+| `doc/verification.rst` | Bzura-AWC's testbench, cover points and the other checks |
+| `doc/gc_interface.rst`, `doc/gc_microarchitecture.rst`, `doc/gc_design_review.rst`, `doc/gc_verification.rst` | the same for Bzura-GC |
 | `tools/README.rst` | which tool runs each step, and their versions |
 
 ## Block diagram
@@ -67,11 +73,12 @@ The RTL is Verilog-2005 under `rtl/`, the testbench is a C++ harness under
 
 ```
 make ci          # lint, test, elab, coverage, mutants and formal, as CI runs them
-make lint        # Verilator -Wall and slang on both builds, format check
-make test        # unit tests and the top-level suite under the simulator
-make elab        # synthesis lint: no latch, loop, undriven or multiply driven net
-make coverage    # line and branch coverage under Verilator, 90% minimum
-make synth       # full-design synthesis at the ASAP7 slow corner, 425 MHz
+make lint        # Verilator -Wall and slang on both builds of both blocks, format check
+make test        # unit tests and the top-level suites of both blocks under the simulator
+make elab        # synthesis lint of both blocks: no latch, loop, undriven or multiply driven net
+make coverage    # line and branch coverage of Bzura-AWC under Verilator, 90% minimum
+make synth       # full-size synthesis of both blocks at the ASAP7 slow corner, 425 MHz
+                 # (make synth-awc or make synth-gc for one block)
 make model       # Murphi protocol models (outside CI)
 make formal      # SymbiYosys proofs
 make mutants     # the mutant table against its tests
@@ -79,9 +86,9 @@ make gls         # synthesized netlist in the simulator, and reset from unknown 
 make pnr         # layout of every unit at both corners, and equivalence of the routed netlists (outside CI)
 ```
 
-`.ci/run` installs what is missing and runs `make ci`. The power-cut
-campaign dominates `make test`, which takes about ten minutes on eight
-cores. The tools used by each
+`.ci/run` installs what is missing and runs `make ci`. Bzura-AWC's power-cut
+campaign dominates `make test`, which takes about fifteen minutes on eight
+cores for both blocks. The tools used by each
 step are listed in `tools/README.rst`.
 
 ## Measured results
@@ -106,7 +113,7 @@ step are listed in `tools/README.rst`.
 | Control outputs known after reset from unknown state | all | 17 of 17, in all 417 samples | `make gls` |
 | Line and branch coverage of `rtl/` | 90% each | 96.9% lines, 97.5% branches | `make coverage` |
 | Mutants killed | every mutant, at most two waived | 47 of 49 killed, 2 proved equivalent and waived | `make mutants` |
-| Formal proofs at 4 slots and 8 shadow entries | all four properties | window exclusion, read-lock safety and free-list uniqueness proved unbounded; the quiesce bound proved from the power-loss controller's end condition, through replay, the memory port and the apply window, with the other drain links assumed (see the known issues); 17 tasks | `make formal` |
+| Formal proofs at 4 slots and 8 shadow entries | all four properties | window exclusion, read-lock safety and free-list uniqueness proved unbounded; the quiesce bound proved from the power-loss controller's end condition, through replay, the memory port, the apply window, the commit sequencer's summary offer and the L2P reader's lock release, with the journal writer and the apply engine's backlog assumed (see the known issues); 22 tasks | `make formal` |
 
 The rates are measured on random non-overlapping ranges with program
 latencies of 200 to 2,000 cycles, 100 cycles of DRAM latency and 25% random
@@ -171,7 +178,7 @@ buffers included, which is why `bza_apply` passes 40,000 after a synthesis of
 32,521 cells. Area includes the macros and, for `bza_apply`, the history
 block. All figures are from one run of `make pnr`.
 
-## Release 1.0
+## Bzura-AWC release 1.0
 
 This is release 1.0 of Bzura-AWC. Every feature above is built. For the
 release these were run on the final RTL: `make ci` from a clean clone with an
@@ -180,9 +187,85 @@ empty `HOME` (lint, test, elab, coverage, mutants and formal), `make synth`,
 protocol models and passed in every configuration. The figures above come
 from those runs.
 
+## Bzura-GC
+
+Bzura-GC is the garbage collector of the same drive. One instance works beside
+the four Bzura-AWC instances, one per LBA shard. It keeps a signed valid count
+and a state for each of 4,096 superblocks, picks the sealed superblock with
+the fewest valid MUs as the victim, copies each valid MU to a new PPA and asks
+the owning shard's Bzura-AWC to remap it conditionally, and erases the victim
+only once no LPN can map into it again, even after a power cut and replay.
+Like Bzura-AWC it moves PPAs and LPNs only. Its top is `rtl/bza_gc_top.v`, its
+file lists are `rtl/bza_gc.f` and `rtl/bza_gc_syn.f`, and firmware sees it
+through `sw/bza_gc_regs.h`.
+
+```
+  release lanes (4)     seal        free out      GC grant    flash cmd / cpl
+        |                |             ^             |            ^    |
+        v                v             |             v            |    v
+ +-----------------------------+  +----------------+  +-----------------+
+ | bza_gc_table                |<-| bza_gc_erase   |  | bza_gc_move     |  remap
+ |  counts in 1,024 rows of 4, |  |  victims, wait |<-|  256 in-flight  |<-----> ports (4)
+ |  one update pipeline        |<-|  queue, fence, |  |  entries, COPY, |
+ +-----------------------------+  |  ERASE, free   |  |  retries        |
+    |   ^ claim                   +----------------+  +-----------------+
+    v   |                           |    ^   fence        ^       |
+ +---------------+  victim          v    |                |       v
+ | bza_gc_select |------------> +----------------+ valid  | +---------------+
+ |  passes       |              | bza_gc_scan    |--------+ | bza_gc_flash  |
+ +---------------+              |  LOAD_P2L,     |   MUs    |  LOAD_P2L,    |
+                                |  summary, L2P  |          |  COPY, ERASE  |
+                                +----------------+          +---------------+
+                                        |
+                                +----------------+
+                                | bza_gc_axi_rd  |  AXI4 read master
+                                +----------------+
+   bza_gc_csr: APB4 registers, counters, error log, table access, power_fail_n debounce
+```
+
+### Features
+
+| Feature | State |
+|---|---|
+| Valid-count table: 4,096 entries in a 1R1W RAM, reset sweep, one update per cycle with forwarding, round robin over four release FIFOs, seals and four clients, free count, count-limit errors | built, tested |
+| Victim selection: passes at least every other read cycle, lowest count among SEALED, lowest index on a tie, VICTIM_MAX_VALID, claim through the pipeline, GC_LOW and GC_HIGH, FORCE | built, tested |
+| Summary scanner: LOAD_P2L, four summary bursts and twelve L2P reads outstanding, count-only recount | built, tested |
+| Mover: 256 in-flight entries, MAX_INFLIGHT, COPY with program-failure retries to COPY_RETRY, read failures, remaps on four shard ports, LANDED, DROPPED and ERROR, unknown tags | built, tested |
+| Victim and erase control: two victims, LANDED and GC_SOURCE balance, SETTLE, rescans to RESCAN_LIMIT, STUCK, four-entry erase-wait queue with per-shard snapshots, floors, HEAD_SEQ, read fence, ERASE, BAD, 4,096-entry free FIFO | built, tested |
+| AXI4 read master with 16 IDs, and one flash command stream with completion routing by tag class | built, tested |
+| APB4 registers, counters, error log, table access with HOLD, interrupt, power-fail synchronizer, debounce and freeze, C register header | built, tested |
+| Top-level testbench with its own reference model, shard, allocator, flash and DRAM models, and a power-cut campaign of 500 cut points | built, passing |
+| A test with a real Bzura-AWC as shard 0 (`dv/gc_awc_tb`) | built, passing |
+| Erase-safety protocol model in Murphi (`make model`) | built, passing; its variant without the HEAD_SEQ check fails as it must |
+
+### Measured results
+
+| Target | Required | Measured | Make target |
+|---|---|---|---|
+| Release intake, no selection pass | 1 per cycle | 1.02 per cycle | `make test` (`gc_targets`) |
+| Release intake during a pass | 1 per 2 cycles | 0.50 per cycle | `make test` (`gc_targets`) |
+| Selection pass over 4,096 superblocks, releases at 1 per 2 cycles | 2,100 cycles | 2,062 cycles | `make test` (`gc_targets`) |
+| Scan of entries whose MU is no longer valid | 1 per 10 cycles | 9.08 cycles per entry | `make test` (`gc_targets`) |
+| Relocation of valid MUs, 2,000-cycle copies, answers within 200 cycles | 1 per 16 cycles | 11.02 cycles per MU | `make test` (`gc_targets_move`) |
+| ERASE after the three conditions hold (fence acknowledge) | 64 cycles | 2 cycles | `make test` (`gc_targets`) |
+| Power-cut campaign | 500 cut points, no mismatch | 500 cut points, no mismatch | `make test` (`gc_cut_campaign`) |
+| Top-level tests | all pass | 62 of 62, and 6 of 6 with a real Bzura-AWC as shard 0 | `make test` |
+| Worst setup slack, ideal clocks, ASAP7 slow corner, full size | 0 ps or more at 2,350 ps | +9.8 ps, total negative slack 0, 95,593 cells (layout estimate: met with 28 ps to spare) | `make synth` (`synth-gc`) |
+
+The measurements use the DRAM model at 100 cycles of latency with 25% random
+backpressure on AR and R. The synthesis figure moves by tens of picoseconds
+from run to run, for the same reason as Bzura-AWC's.
+
 ## Known issues
 
 | Issue | Reason |
 |---|---|
-| The quiesce bound is not proved through every unit that acts after a power failure | the proof chain closes when replay was running at the take. In the normal mode it assumes that the commit sequencer, the journal writer, the apply engine's backlog and the L2P reader's read locks reach the power-loss controller's end condition within the budget of the architecture. The memory port, the apply window grant and the apply write data are proved links. Two attempts did not close the rest. The power tests measure 2,175 cycles worst at full size against 4,096 |
-| `bza_shadow_map` does not route clean at its full 512 rows | best of three macro placements was 1,830 router DRC violations at the register-file pins; it is laid out at 256 rows, where it routes clean |
+| Bzura-AWC: the quiesce bound is not proved through the journal writer and the apply engine | the proof chain closes when replay was running at the take. In the normal mode the commit sequencer's summary offer and the L2P reader's lock release are now proved links, but the journal writer's link (build, write and retire every accepted record) and the apply engine's backlog with its cycles per record are still assumed. At reduced sizes, bounded model checking of the journal writer reached step 50 without a counterexample and k-induction failed at its first step. The apply engine's link has no harness. This was the last attempt. The power tests measure 2,175 cycles worst at full size against 4,096 |
+| Bzura-AWC: `cpl_ready` can hold `quiesce_done` | a host read takes its read lock's beat buffer only after the host has taken the previous read's beats, and the specification sets no bound on `cpl_ready` after the freeze, so a host that stops taking completions holds a read lock, the overlapping apply and `quiesce_done`. The lock-release proof assumes that a beat is taken within 3 cycles |
+| Bzura-AWC: a second power failure right after replay | the summary-offer proof assumes that replay leaves the ring within its normal limit. A second power failure after replay and before firmware moves the head is not covered |
+| Bzura-AWC: a host read seen waiting 38,000 cycles | in an early version of the harness with a real Bzura-AWC under the collector, a host read that overlapped a write waiting for a PPA grant (the allocator had no free superblock) had not completed 38,000 cycles after it was taken. It was not reproduced or diagnosed, and that harness now bounds its fence wait at 2,000 cycles |
+| Bzura-AWC: `bza_shadow_map` does not route clean at its full 512 rows | best of three macro placements was 1,830 router DRC violations at the register-file pins; it is laid out at 256 rows, where it routes clean |
+| Bzura-GC: sign-off not yet run | line and branch coverage, the formal proofs, the layout and the netlist checks of the collector have not been run. Its 30 mutant rows run in `make mutants` |
+| Bzura-GC: thin synthesis margin | the worst setup slack with ideal clocks is +9.8 ps, so a small change can make it fail |
+| Bzura-GC: no test rebuilds the table after a cut | the power-cut campaign checks the state each cut leaves but does not restart the collector and recount, so the rule that a rebuilt count includes the releases still to come is not tested |
+| Bzura-GC: limits of the test with a real Bzura-AWC | shards 1 to 3 are idle, collector destinations come only from superblocks not used before in the run, and it has no power cut, no collector reset and no injected AXI or flash failures |
