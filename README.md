@@ -187,6 +187,11 @@ empty `HOME` (lint, test, elab, coverage, mutants and formal), `make synth`,
 protocol models and passed in every configuration. The figures above come
 from those runs.
 
+Since the release, the L2P reader keeps one register where it had two equal
+ones, and the commit sequencer has size parameters for its proofs. `make
+synth`, `make gls` and the layouts of `bza_l2p_read` and `bza_commit_seq` were
+run again on that RTL and gave the figures above unchanged.
+
 ## Bzura-GC
 
 Bzura-GC is the garbage collector of the same drive. One instance works beside
