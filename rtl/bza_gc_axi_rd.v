@@ -128,6 +128,9 @@ module bza_gc_axi_rd (
   // AR output stage
   wire [AR_BITS-1:0] ar_main;
 
+  wire ar_slice_valid;
+  wire ar_slice_take;
+
   bza_reg_slice #(
       .WIDTH(AR_BITS)
   ) u_ar_slice (
@@ -136,10 +139,27 @@ module bza_gc_axi_rd (
       .in_valid(ar_take_sum || ar_take_flt),
       .in_ready(ar_slice_ready),
       .in_data(ar_in),
-      .out_valid(axi_arvalid),
-      .out_ready(axi_arready),
+      .out_valid(ar_slice_valid),
+      .out_ready(ar_slice_take),
       .out_data(ar_main)
   );
+
+  // Start no read after the freeze
+  // The slice can hold a second read behind the one on the port. A read
+  // already shown stays until it is taken, and one not yet shown is held
+  // back for good, because the freeze lasts until reset.
+  reg ar_shown;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_shown <= 1'b0;
+    end else begin
+      ar_shown <= axi_arvalid && !axi_arready;
+    end
+  end
+
+  assign axi_arvalid = ar_slice_valid && (!cr_frozen || ar_shown);
+  assign ar_slice_take = axi_arvalid && axi_arready;
 
   assign axi_arid = ar_main[AR_BITS-1-:BZA_GC_AXI_ID_W];
   assign axi_araddr = ar_main[1+:BZA_GC_AXI_ADDR_W];

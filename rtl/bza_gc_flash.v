@@ -88,6 +88,8 @@ module bza_gc_flash (
   wire slice_in_ready;
   wire [CMD_W-1:0] slice_in_data;
   wire [CMD_W-1:0] slice_out_data;
+  wire slice_out_valid;
+  wire slice_out_take;
 
   bza_reg_slice #(
       .WIDTH(CMD_W)
@@ -97,10 +99,27 @@ module bza_gc_flash (
       .in_valid(slice_in_valid),
       .in_ready(slice_in_ready),
       .in_data(slice_in_data),
-      .out_valid(fcmd_valid),
-      .out_ready(fcmd_ready),
+      .out_valid(slice_out_valid),
+      .out_ready(slice_out_take),
       .out_data(slice_out_data)
   );
+
+  // Start no command after the freeze
+  // The slice can hold a second command behind the one on the port. A
+  // command already shown stays until it is taken, and one not yet shown is
+  // held back for good, because the freeze lasts until reset.
+  reg cmd_shown;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_shown <= 1'b0;
+    end else begin
+      cmd_shown <= fcmd_valid && !fcmd_ready;
+    end
+  end
+
+  assign fcmd_valid = slice_out_valid && (!cr_frozen || cmd_shown);
+  assign slice_out_take = fcmd_valid && fcmd_ready;
 
   assign {fcmd_op, fcmd_tag, fcmd_src, fcmd_dst} = slice_out_data;
 

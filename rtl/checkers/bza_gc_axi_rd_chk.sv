@@ -269,6 +269,28 @@ module bza_gc_axi_rd_chk (
   c_dropped_frozen :
   cover property (@(posedge clk) disable iff (!rst_n) r_take && cr_frozen);
 
+  // No read starts from the fourth cycle after the take
+  // The freeze rises the cycle after the take, so an AR that is not held
+  // over from the cycle before must come while the freeze was low three
+  // cycles earlier. A word behind a transfer counts as a new read.
+  logic [2:0] frozen_history;
+  logic ar_waiting;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frozen_history <= 3'd0;
+      ar_waiting <= 1'b0;
+    end else begin
+      frozen_history <= {frozen_history[1:0], cr_frozen};
+      ar_waiting <= axi_arvalid && !axi_arready;
+    end
+  end
+
+  read_start_before_freeze :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(axi_arvalid && !ar_waiting && frozen_history[2]))
+  else $error("AR started after the freeze");
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -187,6 +187,28 @@ module bza_gc_flash_chk (
       cpl_take && fcpl_tag[BZA_GC_FTAG_W-1] && !(fcpl_tag == BZA_GC_FTAG_LOAD_P2L && load_busy) &&
       !(fcpl_tag == BZA_GC_FTAG_ERASE && erase_busy));
 
+  // No command starts from the fourth cycle after the take
+  // The freeze rises the cycle after the take, so a command that is not held
+  // over from the cycle before must come while the freeze was low three
+  // cycles earlier. A word behind a transfer counts as a new command.
+  logic [2:0] frozen_history;
+  logic cmd_held;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frozen_history <= 3'd0;
+      cmd_held <= 1'b0;
+    end else begin
+      frozen_history <= {frozen_history[1:0], cr_frozen};
+      cmd_held <= fcmd_valid && !fcmd_ready;
+    end
+  end
+
+  command_start_before_freeze :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(fcmd_valid && !cmd_held && frozen_history[2]))
+  else $error("flash command started after the freeze");
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
