@@ -49,6 +49,15 @@ jobs=(
   "bza_l2p_read_release prove"
   "bza_l2p_read_release prove_slow"
   "bza_l2p_read_release cover"
+  "bza_gc_table prove"
+  "bza_gc_table cover"
+  "bza_gc_erase prove"
+  "bza_gc_erase cover"
+  "bza_gc_move prove"
+  "bza_gc_move cover"
+  "bza_gc_freeze prove"
+  "bza_gc_freeze ports"
+  "bza_gc_freeze cover"
 )
 
 # Start every run

@@ -205,6 +205,7 @@ module bza_gc_erase_chk (
     end
   end
 
+`ifndef FORMAL
   // Streams hold until taken
   sc_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -265,11 +266,59 @@ module bza_gc_erase_chk (
   frozen_no_offer :
   assert property (@(posedge clk) disable iff (!rst_n) cr_frozen && !free_valid |=> !free_valid)
   else $error("free offer raised while frozen");
+`endif
+
+  // Nothing starts while frozen, as one expression for the proofs
+  // A valid that rises, or a new word behind a transfer, must come from a
+  // cycle that was not frozen.
+  logic frozen_d1;
+  logic sc_hold_d1;
+  logic fence_d1;
+  logic erase_hold_d1;
+  logic offer_hold_d1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frozen_d1 <= 1'b0;
+      sc_hold_d1 <= 1'b0;
+      fence_d1 <= 1'b0;
+      erase_hold_d1 <= 1'b0;
+      offer_hold_d1 <= 1'b0;
+    end else begin
+      frozen_d1 <= cr_frozen;
+      sc_hold_d1 <= er_sc_valid && !sc_er_ready;
+      fence_d1 <= fence_req;
+      erase_hold_d1 <= er_fl_valid && !fl_er_ready;
+      offer_hold_d1 <= free_valid && !free_ready;
+    end
+  end
+
+  frozen_no_victim_now :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cr_frozen && er_victim_ready))
+  else $error("victim taken while frozen");
+
+  frozen_no_scan_start :
+  assert property (@(posedge clk) disable iff (!rst_n) !(frozen_d1 && er_sc_valid && !sc_hold_d1))
+  else $error("scan start raised while frozen");
+
+  frozen_no_fence_start :
+  assert property (@(posedge clk) disable iff (!rst_n) !(frozen_d1 && fence_req && !fence_d1))
+  else $error("fence request raised while frozen");
+
+  frozen_no_erase_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(frozen_d1 && er_fl_valid && !erase_hold_d1))
+  else $error("ERASE raised while frozen");
+
+  frozen_no_offer_start :
+  assert property (@(posedge clk) disable iff (!rst_n) !(frozen_d1 && free_valid && !offer_hold_d1))
+  else $error("free offer raised while frozen");
 
   // One table request outstanding
   logic tb_open;
   logic [BZA_GC_OP_W-1:0] tb_open_op;
   logic [SB_W-1:0] tb_open_sb;
+  logic [7:0] tb_open_expect;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -284,6 +333,7 @@ module bza_gc_erase_chk (
         tb_open <= 1'b1;
         tb_open_op <= er_tb_op;
         tb_open_sb <= er_tb_sb;
+        tb_open_expect <= er_tb_expect;
       end else if (tb_er_rsp_valid) begin
         tb_open <= 1'b0;
       end
@@ -389,6 +439,7 @@ module bza_gc_erase_chk (
           balance <= BALANCE_LIMIT && balance >= -BALANCE_LIMIT)
       else $error("slot %0d balance %0d out of bounds", slot, balance);
 
+`ifndef FORMAL
       // A finish needs the scan ended, no copy left and every LANDED matched
       finish_rule :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -402,23 +453,24 @@ module bza_gc_erase_chk (
           phase == P_DRAIN && balance < 0 ##1 phase == P_FINISH);
       c_rescan_same_slot :
       cover property (@(posedge clk) disable iff (!rst_n) phase != P_FREE ##1 phase == P_START);
+`endif
     end
   endgenerate
 
   // At most one slot scans
   one_scan :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(phase_scan))
+  assert property (@(posedge clk) disable iff (!rst_n) (phase_scan & (phase_scan - 1'b1)) == 2'b00)
   else $error("two slots scan at once");
 
   victim_rule :
   assert property (@(posedge clk) disable iff (!rst_n)
-      er_victim_ready |-> phase_free != 2'b00 && phase_scan == 2'b00 && phase_waiting == 2'b00)
+      !er_victim_ready || (phase_free != 2'b00 && phase_scan == 2'b00 && phase_waiting == 2'b00))
   else $error("victim taken while a slot scans or none is free");
 
   scan_start_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      er_sc_valid |-> slot_phase[er_sc_slot*4+:4] == P_SCAN &&
-      slot_sb[er_sc_slot*SB_W+:SB_W] == er_sc_sb)
+      !er_sc_valid || (slot_phase[er_sc_slot*4+:4] == P_SCAN &&
+      slot_sb[er_sc_slot*SB_W+:SB_W] == er_sc_sb))
   else $error("scan start for a slot that is not scanning");
 
   idle_rule :
@@ -453,6 +505,7 @@ module bza_gc_erase_chk (
     end
   end
 
+`ifndef FORMAL
   maxima_match :
   assert property (@(posedge clk) disable iff (!rst_n) age == 2'd3 |-> er_rel_seq_max == $past(
       ref_max
@@ -464,10 +517,11 @@ module bza_gc_erase_chk (
       &ref_floor
   ))
   else $error("FLOORS_OK differs from the floor writes");
+`endif
 
   // No entry before the floors
   entry_after_floors :
-  assert property (@(posedge clk) disable iff (!rst_n) wq_take |-> &ref_floor)
+  assert property (@(posedge clk) disable iff (!rst_n) !wq_take || (&ref_floor))
   else $error("erase-wait entry taken before every floor was written");
 
   wait_bounded :
@@ -505,8 +559,8 @@ module bza_gc_erase_chk (
   end
 
   // Own copy of the erase-wait queue
-  logic [SB_W-1:0] own_sb[WAIT_DEPTH];
-  logic [SH*SEQ_W-1:0] own_snap[WAIT_DEPTH];
+  logic [WAIT_DEPTH-1:0][SB_W-1:0] own_sb;
+  logic [WAIT_DEPTH-1:0][SH*SEQ_W-1:0] own_snap;
   logic [1:0] own_head;
   logic [2:0] own_fill;
 
@@ -529,7 +583,7 @@ module bza_gc_erase_chk (
 
   head_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
-      head_here |-> wq_head_sb == head_sb && wq_head_snap == head_snap)
+      !head_here || (wq_head_sb == head_sb && wq_head_snap == head_snap))
   else $error("erase-wait head differs from the entry taken");
 
   // Erase conditions of the head entry
@@ -544,8 +598,10 @@ module bza_gc_erase_chk (
   logic fence_prev;
 
   wire conditions = head_here && (&ref_floor) && (&head_beyond);
+  // The head's own read expects ERASING, which tells it from a slot's read
+  // of the same superblock.
   wire reread_here = tb_er_rsp_valid && tb_open && tb_open_op == BZA_GC_OP_READ &&
-      tb_open_sb == head_sb && head_here;
+      tb_open_expect == (8'd1 << BZA_GC_ERASING) && tb_open_sb == head_sb && head_here;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -645,26 +701,58 @@ module bza_gc_erase_chk (
     end
   end
 
+  // Head progress once its conditions hold
+  // While the table takes each request of the erase control within
+  // TABLE_WAIT cycles and answers three cycles later, the head waits for at
+  // most one request of each of the three other requesters before its count
+  // read, and as long again for its STUCK request when the count is not 0. A
+  // request that waits longer restarts the count, because the bound rests on
+  // that rule.
+  localparam int TABLE_WAIT = 2;
+  localparam int TURN = 1 + TABLE_WAIT + 3 + 1;
+  localparam int HEAD_BOUND = 2 + 8 * TURN + 1;
+
+  logic [2:0] tb_wait;
+  logic [6:0] head_wait;
+
+  wire head_moving = conditions && !cr_frozen && !fence_req && !reread_zero && !wq_pop &&
+      tb_wait <= 3'(TABLE_WAIT);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tb_wait   <= 3'd0;
+      head_wait <= 7'd0;
+    end else begin
+      tb_wait   <= (er_tb_valid && !tb_er_ready && tb_wait != 3'd7) ? tb_wait + 3'd1 : 3'd0;
+      head_wait <= head_moving ? head_wait + 7'd1 : 7'd0;
+    end
+  end
+
+  head_reaches_fence :
+  assert property (@(posedge clk) disable iff (!rst_n) head_wait <= 7'(HEAD_BOUND))
+  else $error("erase-wait head held %0d cycles with its conditions met", head_wait);
+
   one_erase :
-  assert property (@(posedge clk) disable iff (!rst_n) er_fl_valid |-> !erase_open)
+  assert property (@(posedge clk) disable iff (!rst_n) !(er_fl_valid && erase_open))
   else $error("second ERASE while one is outstanding");
 
   // Errors are never lost
   stuck_once :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({slot_stuck, head_stuck}))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ({slot_stuck, head_stuck} & ({slot_stuck, head_stuck} - 1'b1)) == 3'b000)
   else $error("two STUCK outcomes in one cycle");
 
   stuck_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) stuck_any |-> !stuck_pending || send_stuck)
+  assert property (@(posedge clk) disable iff (!rst_n) !stuck_any || !stuck_pending || send_stuck)
   else $error("STUCK error overwritten before it was logged");
 
   fail_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-      head_erase_fail |-> !fail_pending || send_fail)
+      !head_erase_fail || !fail_pending || send_fail)
   else $error("ERASE_FAIL error overwritten before it was logged");
 
   full_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) free_full_drop |-> full_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) !free_full_drop || full_ready)
   else $error("FREE_FIFO_FULL error lost");
 
   // Coverage

@@ -608,6 +608,20 @@ module bza_gc_move_chk (
   assert property (@(posedge clk) disable iff (!rst_n) int'(mv_in_use) == shadow_in_use)
   else $error("%0d entries in use, shadow holds %0d", mv_in_use, shadow_in_use);
 
+  // Entries are issued once, freed once and named by every COPY
+  entry_issued_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !mu_take || sh_state[free_head] == SH_FREE)
+  else $error("entry %0d issued while in use", free_head);
+
+  entry_freed_in_use :
+  assert property (@(posedge clk) disable iff (!rst_n) !e1_free || sh_state[e1_index] != SH_FREE)
+  else $error("entry %0d freed while not in use", e1_index);
+
+  copy_tag_in_use :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !mv_fl_valid || (int'(mv_fl_tag) < INFLIGHT && sh_state[mv_fl_tag[IDX_W-1:0]] == SH_COPYING))
+  else $error("COPY tag %0d names no entry that is copying", mv_fl_tag);
+
   // Coverage
   c_table_full :
   cover property (@(posedge clk) disable iff (!rst_n) int'(mv_in_use) == INFLIGHT);

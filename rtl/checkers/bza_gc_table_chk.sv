@@ -78,7 +78,24 @@ module bza_gc_table_chk (
     ahead_valid,
     ahead_row,
     rel_head_valid,
-    rel_head_retired
+    rel_head_retired,
+    rel_head_ppa,
+    seal_held_sb,
+    seal_held_count,
+    tb_se_rsp_ok,
+    tb_se_rsp_state,
+    tb_se_rsp_count,
+    tb_mv_rsp_ok,
+    tb_mv_rsp_state,
+    tb_mv_rsp_count,
+    tb_er_rsp_ok,
+    tb_er_rsp_state,
+    tb_er_rsp_count,
+    tb_cr_rsp_ok,
+    tb_cr_rsp_state,
+    tb_cr_rsp_count,
+    tb_se_rd_data,
+    tb_free_push_sb
 );
 
   `include "bza_gc_params.vh"
@@ -88,6 +105,12 @@ module bza_gc_table_chk (
 
   localparam integer SH = BZA_GC_SHARDS;
   localparam integer SB_W = BZA_GC_SB_W;
+  localparam integer PPA_W = BZA_GC_PPA_W;
+  localparam integer ST_W = BZA_GC_STATE_W;
+  localparam integer CNT_W = BZA_GC_CNT_W;
+  localparam integer ENTRY_W = BZA_GC_ENTRY_W;
+  localparam integer LANES = BZA_GC_LANES;
+  localparam integer IDX_W = $clog2(SBS);
   localparam integer ROWS = SBS / BZA_GC_LANES;
   localparam integer ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam integer SOURCES = SH + 1 + 4;
@@ -173,6 +196,23 @@ module bza_gc_table_chk (
   input logic [ROW_W-1:0] ahead_row;
   input logic [SH-1:0] rel_head_valid;
   input logic [SH-1:0] rel_head_retired;
+  input logic [SH*BZA_GC_PPA_W-1:0] rel_head_ppa;
+  input logic [SB_W-1:0] seal_held_sb;
+  input logic [BZA_GC_PAGES_W-1:0] seal_held_count;
+  input logic tb_se_rsp_ok;
+  input logic [ST_W-1:0] tb_se_rsp_state;
+  input logic [CNT_W-1:0] tb_se_rsp_count;
+  input logic tb_mv_rsp_ok;
+  input logic [ST_W-1:0] tb_mv_rsp_state;
+  input logic [CNT_W-1:0] tb_mv_rsp_count;
+  input logic tb_er_rsp_ok;
+  input logic [ST_W-1:0] tb_er_rsp_state;
+  input logic [CNT_W-1:0] tb_er_rsp_count;
+  input logic tb_cr_rsp_ok;
+  input logic [ST_W-1:0] tb_cr_rsp_state;
+  input logic [CNT_W-1:0] tb_cr_rsp_count;
+  input logic [BZA_GC_ROW_BITS-1:0] tb_se_rd_data;
+  input logic [SB_W-1:0] tb_free_push_sb;
 
   // The checker samples rst_n on the clock to check reset behaviour
   /* verilator lint_off SYNCASYNCNET */
@@ -184,6 +224,237 @@ module bza_gc_table_chk (
   wire [SH-1:0] rel_take = rel_valid & rel_ready;
   wire any_ready = (rel_ready != 0) || seal_ready || (client_ready != 0) || tb_se_rd_ready;
   wire errq_push = s3_update && (s3_err_code != 0 || s3_limit);
+
+  // Reference copy of the table
+  // Every update is applied to the checker's own copy of the entries in the
+  // cycle it is chosen, in the order in which the pipeline chooses them. The
+  // responses, the rows returned to the selector, the free pushes and the
+  // free count must then match the copy. The copy is held in packed vectors
+  // so that it can be reset in one step.
+  logic [SBS*ST_W-1:0] ref_state;
+  logic [SBS*CNT_W-1:0] ref_count;
+  logic [BZA_GC_FREE_CNT_W-1:0] ref_free;
+
+  wire [4*SB_W-1:0] client_sb = {cr_tb_sb, er_tb_sb, mv_tb_sb, se_tb_sb};
+  wire [4*BZA_GC_OP_W-1:0] client_op = {cr_tb_op, er_tb_op, mv_tb_op, se_tb_op};
+  wire [4*ST_W-1:0] client_state = {cr_tb_state, er_tb_state, mv_tb_state, se_tb_state};
+  wire [4*8-1:0] client_expect = {cr_tb_expect, er_tb_expect, mv_tb_expect, se_tb_expect};
+  wire [4*BZA_GC_ARG_W-1:0] client_arg = {cr_tb_arg, er_tb_arg, mv_tb_arg, se_tb_arg};
+
+  // Decode the chosen update
+  logic pick_rel;
+  logic pick_seal;
+  logic [3:0] pick_client;
+  logic [SB_W-1:0] pick_sb;
+  logic [BZA_GC_OP_W-1:0] pick_op;
+  logic [ST_W-1:0] pick_state;
+  logic [7:0] pick_expect;
+  logic [CNT_W-1:0] pick_change;
+
+  always_comb begin
+    pick_rel = 1'b0;
+    pick_seal = grant[SH];
+    pick_client = grant[SOURCES-1:SH+1];
+    pick_sb = {SB_W{1'b0}};
+    pick_op = BZA_GC_OP_READ;
+    pick_state = {ST_W{1'b0}};
+    pick_expect = 8'd0;
+    pick_change = {CNT_W{1'b0}};
+    for (int lane = 0; lane < SH; lane++) begin
+      if (grant[lane]) begin
+        pick_rel = 1'b1;
+        pick_sb  = rel_head_ppa[lane*PPA_W+BZA_GC_OFF_W+:SB_W];
+      end
+    end
+    if (grant[SH]) begin
+      pick_sb = seal_held_sb;
+      pick_change = {{(CNT_W - BZA_GC_PAGES_W) {1'b0}}, seal_held_count};
+    end
+    for (int client = 0; client < 4; client++) begin
+      if (grant[SH+1+client]) begin
+        pick_sb = client_sb[client*SB_W+:SB_W];
+        pick_op = client_op[client*BZA_GC_OP_W+:BZA_GC_OP_W];
+        pick_state = client_state[client*ST_W+:ST_W];
+        pick_expect = client_expect[client*8+:8];
+        pick_change = client_arg[client*BZA_GC_ARG_W+:CNT_W];
+      end
+    end
+  end
+
+  // Apply it to the copy
+  // Index by the superblock bits that the table decodes
+  wire [IDX_W-1:0] pick_index = pick_sb[IDX_W-1:0];
+  wire [ST_W-1:0] old_state = ref_state[pick_index*ST_W+:ST_W];
+  wire [CNT_W-1:0] old_count = ref_count[pick_index*CNT_W+:CNT_W];
+  wire refuse_free = (pick_state == BZA_GC_FREE) &&
+      (old_state == BZA_GC_FREE || old_state == BZA_GC_OPEN);
+  logic model_ok;
+  logic [ST_W-1:0] model_state;
+  logic [CNT_W-1:0] model_count;
+
+  always_comb begin
+    model_ok = 1'b1;
+    model_state = old_state;
+    model_count = old_count;
+    if (pick_rel) begin
+      model_count = old_count - 1'b1;
+    end else if (pick_seal) begin
+      model_count = old_count + pick_change;
+      if (old_state == BZA_GC_OPEN) begin
+        model_state = BZA_GC_SEALED;
+      end
+    end else begin
+      case (pick_op)
+        BZA_GC_OP_READ: ;
+        BZA_GC_OP_SET, BZA_GC_OP_WRITE: begin
+          if (pick_expect[old_state] && !refuse_free) begin
+            model_state = pick_state;
+            model_count = (pick_op == BZA_GC_OP_WRITE) ? pick_change : old_count + pick_change;
+          end else begin
+            model_ok = 1'b0;
+          end
+        end
+        BZA_GC_OP_ADD: model_count = old_count + pick_change;
+        BZA_GC_OP_RETIRE: model_count = old_count - 1'b1;
+        default: model_ok = 1'b0;
+      endcase
+    end
+  end
+
+  wire model_into_free = upd_pick && model_state == BZA_GC_FREE && old_state != BZA_GC_FREE;
+  wire model_out_of_free = upd_pick && old_state == BZA_GC_FREE && model_state != BZA_GC_FREE;
+
+  wire [ROW_W-1:0] read_row = se_rd_row[ROW_W-1:0];
+
+  // Expected results, one stage per pipeline stage
+  logic [2:0][3:0] exp_rsp;
+  logic [2:0] exp_ok;
+  logic [2:0][ST_W-1:0] exp_state;
+  logic [2:0][CNT_W-1:0] exp_count;
+  logic [2:0] exp_push;
+  logic [2:0][SB_W-1:0] exp_sb;
+  logic [2:0][BZA_GC_FREE_CNT_W-1:0] exp_free;
+  logic [1:0] row_expected;
+  logic [1:0][BZA_GC_ROW_BITS-1:0] row_exp;
+
+  // The copy is cleared whole at reset, which is far wider than a usual
+  // replication.
+  /* verilator lint_off WIDTHCONCAT */
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_state <= '0;
+      ref_count <= '0;
+      ref_free <= {BZA_GC_FREE_CNT_W{1'b0}};
+      row_expected <= 2'd0;
+      row_exp <= '0;
+      exp_rsp <= '0;
+      exp_ok <= '0;
+      exp_state <= '0;
+      exp_count <= '0;
+      exp_push <= '0;
+      exp_sb <= '0;
+      exp_free <= '0;
+    end else begin
+      if (upd_pick) begin
+        ref_state[pick_index*ST_W+:ST_W]   <= model_state;
+        ref_count[pick_index*CNT_W+:CNT_W] <= model_count;
+      end
+      ref_free <= ref_free + {{(BZA_GC_FREE_CNT_W - 1) {1'b0}}, model_into_free} -
+          {{(BZA_GC_FREE_CNT_W - 1) {1'b0}}, model_out_of_free};
+
+      // Shift the expected results
+      exp_rsp[0] <= upd_pick ? pick_client : 4'd0;
+      exp_ok[0] <= model_ok;
+      exp_state[0] <= old_state;
+      exp_count[0] <= model_count;
+      exp_push[0] <= model_into_free;
+      exp_sb[0] <= pick_sb;
+      exp_free[0] <= ref_free;
+      for (int stage = 1; stage < 3; stage++) begin
+        exp_rsp[stage] <= exp_rsp[stage-1];
+        exp_ok[stage] <= exp_ok[stage-1];
+        exp_state[stage] <= exp_state[stage-1];
+        exp_count[stage] <= exp_count[stage-1];
+        exp_push[stage] <= exp_push[stage-1];
+        exp_sb[stage] <= exp_sb[stage-1];
+        exp_free[stage] <= exp_free[stage-1];
+      end
+
+      // Take the row as the copy holds it at the grant
+      row_expected <= {row_expected[0], se_grant};
+      for (int lane = 0; lane < LANES; lane++) begin
+        row_exp[0][lane*ENTRY_W+:ENTRY_W] <= {
+          ref_state[(read_row*LANES+lane)*ST_W+:ST_W], ref_count[(read_row*LANES+lane)*CNT_W+:CNT_W]
+        };
+      end
+      row_exp[1] <= row_exp[0];
+    end
+  end
+  /* verilator lint_on WIDTHCONCAT */
+
+  // Pick the fields of the client that answers
+  wire [3:0] rsp_due = exp_rsp[2];
+  wire rsp_ok = |(rsp_due &{tb_cr_rsp_ok, tb_er_rsp_ok, tb_mv_rsp_ok, tb_se_rsp_ok});
+  wire [ST_W-1:0] rsp_state = ({ST_W{rsp_due[0]}} & tb_se_rsp_state) |
+      ({ST_W{rsp_due[1]}} & tb_mv_rsp_state) | ({ST_W{rsp_due[2]}} & tb_er_rsp_state) |
+      ({ST_W{rsp_due[3]}} & tb_cr_rsp_state);
+  wire [CNT_W-1:0] rsp_count = ({CNT_W{rsp_due[0]}} & tb_se_rsp_count) |
+      ({CNT_W{rsp_due[1]}} & tb_mv_rsp_count) | ({CNT_W{rsp_due[2]}} & tb_er_rsp_count) |
+      ({CNT_W{rsp_due[3]}} & tb_cr_rsp_count);
+
+  // Results match the copy
+  rsp_three_cycles :
+  assert property (@(posedge clk) disable iff (!rst_n) client_rsp == rsp_due)
+  else $error("responses %b where the model expects %b", client_rsp, rsp_due);
+
+  rsp_matches_model :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_due == 4'd0 || (rsp_ok == exp_ok[2] && rsp_state == exp_state[2] &&
+      rsp_count == exp_count[2]))
+  else
+    $error(
+        "response ok %b state %0d count %0h, model %b %0d %0h",
+        rsp_ok,
+        rsp_state,
+        rsp_count,
+        exp_ok[2],
+        exp_state[2],
+        exp_count[2]
+    );
+
+  row_matches_model :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tb_se_rd_data_valid == row_expected[1] && (!row_expected[1] || tb_se_rd_data == row_exp[1]))
+  else $error("row returned to the selector differs from the model");
+
+  free_push_matches_model :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tb_free_push_valid == exp_push[2] && (!exp_push[2] || tb_free_push_sb == exp_sb[2]))
+  else $error("free push differs from the model");
+
+  free_count_matches_model :
+  assert property (@(posedge clk) disable iff (!rst_n) tb_free_count == exp_free[2])
+  else $error("free count %0d, model %0d", tb_free_count, exp_free[2]);
+
+  // Back-to-back updates of one entry
+  logic [SB_W-1:0] last_pick_sb;
+  logic last_picked;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_picked  <= 1'b0;
+      last_pick_sb <= {SB_W{1'b0}};
+    end else begin
+      last_picked  <= upd_pick;
+      last_pick_sb <= pick_sb;
+    end
+  end
+
+  c_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      upd_pick && last_picked && pick_sb == last_pick_sb && pick_client != 4'd0);
+
+`ifndef FORMAL
 
   // Quiet in reset
   always @(posedge clk) begin
@@ -378,6 +649,8 @@ module bza_gc_table_chk (
   cover property (@(posedge clk) disable iff (!rst_n) tb_free_push_valid);
   c_all_lanes_taken :
   cover property (@(posedge clk) disable iff (!rst_n) rel_take == {SH{1'b1}});
+
+`endif
 
   /* verilator lint_on SYNCASYNCNET */
 
