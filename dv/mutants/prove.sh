@@ -19,13 +19,15 @@ row=$(awk -F'\t' -v id="$id" '$1 == id' "$here/mutants.tsv")
 [ -n "$row" ] || { echo "prove: no row $id in the table" >&2; exit 2; }
 IFS=$'\t' read -r _ file line _ _ old new _ <<<"$row"
 
-# Copy the RTL twice and apply the mutant to the gate copy
+# Copy the RTL twice and dv once, then apply the mutant to the gate copy
+# The wrappers that a proof reads are taken from dv and are never mutated.
 mkdir -p "$1"
 work="$(cd "$1" && pwd)/$id/eqy"
 rm -rf "$work"
 mkdir -p "$work"
 cp -r "$root/rtl" "$work/gold"
 cp -r "$root/rtl" "$work/gate"
+cp -r "$root/dv" "$work/dv"
 target="$work/gate/${file#rtl/}"
 current=$(sed -n "${line}p" "$target" | sed -e 's|//.*||' -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$//')
 if [ "$current" != "$old" ]; then
