@@ -308,7 +308,7 @@ $(PNR_DIR)/%/done:
 	SYN_TIE_HIGH="TIEHIx1_ASAP7_75t_R H" SYN_TIE_LOW="TIELOx1_ASAP7_75t_R L" \
 	SYN_PORT_BUFFER=BUFx2_ASAP7_75t_R \
 	SYN_EFFORT=$(SYNTH_EFFORT) SYN_THREADS=$(PNR_CORES) \
-	$(call LAYOUT_SYNTHESIZE,$(@D)/synth) > $(@D)/synth/synth.log 2>&1 \
+	$(call SYNTHESIZE,$(@D)/synth) > $(@D)/synth/synth.log 2>&1 \
 	  || { tail -n 20 $(@D)/synth/synth.log; echo "pnr: $*: synthesis FAILED"; exit 1; }
 	@echo "pnr: $*: place and route"
 	@MAKEFLAGS= $(MAKE) --no-print-directory -C $(@D)/flow -f $(FLOW_HOME)/Makefile \
