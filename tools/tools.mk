@@ -9,7 +9,7 @@ ELAB_CHECK = gatesyn --run-record $(ELAB_DIR)/$(1).run.json lint --top $(2) \
 	--rules chip --no-latches --lists $(ELAB_DIR)/$(1)_
 ELAB_TRUSTED = --ours
 
-# Synthesize into folder $(1)
+# Synthesize a block or a layout unit into folder $(1)
 SYNTHESIZE = gatesyn --run-record $(1)/run.json tools/synth.tcl
 
 # Summarize the synthesis run in folder $(1)
@@ -51,9 +51,6 @@ CI_TOOL_COMMANDS = gatesyn poppy
 # Print the versions
 TOOL_VERSIONS = for tool in gatesyn laypnr poppy eqcheck; do \
 	printf '%-8s ' $$tool; $$tool --version 2>&1 | head -n 1; done
-
-# Synthesize one layout unit into folder $(1)
-LAYOUT_SYNTHESIZE = gatesyn --run-record $(1)/run.json tools/synth.tcl
 
 # Run the stock layout flow with the router
 # The router takes OpenROAD's command line and Tcl, so it stands in for
