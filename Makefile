@@ -351,18 +351,27 @@ formal:
 	@test -x dv/formal/run.sh || { echo "formal: dv/formal/run.sh is missing"; exit 1; }
 	dv/formal/run.sh $(BUILD)/formal
 
-# Simulate the synthesized netlist, outside CI
-# The netlist runs top-level tests in the harness, then leaves reset from
-# unknown state in the four-state simulator, with the platform's RVT cell
-# models and the register-file models.
+# Simulate the synthesized netlists, outside CI
+# Each block's netlist runs top-level tests in its harness, then leaves reset
+# from unknown state in the four-state simulator, with the platform's RVT cell
+# models and the register-file models. Every block runs even after another
+# fails, and the last line gives one verdict.
 GLS_DIR := $(BUILD)/gls
+GLS_BLOCKS ?= awc gc
 GLS_CELL_MODELS = $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v) $(PLATFORM_DIR)/verilog/stdcell/empty.v
+GLS_NETLIST_awc = $(SYNTH_DIR)/$(TOP).v
+GLS_NETLIST_gc = $(GC_SYNTH_DIR)/$(GC_TOP).v
 
 .PHONY: gls
-gls: synth-awc
+gls: $(addprefix synth-,$(filter awc gc,$(GLS_BLOCKS)))
 	@test -x dv/gls/run.sh || { echo "gls: dv/gls/run.sh is missing"; exit 1; }
+	@test -n "$(strip $(GLS_BLOCKS))" || { echo "gls: GLS_BLOCKS names no block"; exit 1; }
+	@status=0; \
+	$(foreach block,$(GLS_BLOCKS),echo "gls: block $(block)"; \
 	GLS_VERILATE="$(GLS_VERILATE)" GLS_SIMULATE="$(GLS_SIMULATE)" CELL_MODELS="$(GLS_CELL_MODELS)" \
-	  dv/gls/run.sh $(GLS_DIR) $(SYNTH_DIR)/$(TOP).v $(MACRO_MODELS)
+	  dv/gls/run.sh $(block) $(GLS_DIR)/$(block) $(GLS_NETLIST_$(block)) $(MACRO_MODELS) || status=1;) \
+	if [ $$status -eq 0 ]; then echo "gls: passed"; else echo "gls: FAILED"; fi; \
+	exit $$status
 
 # Remove the build products
 clean:

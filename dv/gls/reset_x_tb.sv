@@ -6,18 +6,19 @@ module reset_x_tb;
 
   localparam realtime PERIOD = 10ns;
   localparam int RESET_CYCLES = 8;
-  localparam int RUN_CYCLES = 200;
   localparam int REPORT_LIMIT = 20;
-  localparam int SAMPLES = 2 * (RESET_CYCLES + RUN_CYCLES) + 1;
 
+  // Declare the ports, RUN_CYCLES and the top of the block under test
   `include "top_ports.svh"
+
+  localparam int SAMPLES = 2 * (RESET_CYCLES + RUN_CYCLES) + 1;
 
   int unknown = 0;
   int high = 0;
   int samples = 0;
   int reset_samples = 0;
 
-  bza_awc_top dut (.*);
+  `RESET_X_TOP dut (.*);
 
   // Check the control outputs once
   task automatic take_sample(input int cycle, input string phase);

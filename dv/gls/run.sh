@@ -4,23 +4,22 @@
 set -u
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
-if [ $# -lt 3 ]; then
-  echo "usage: $0 BUILD_DIR NETLIST MACRO_MODEL..." >&2
+if [ $# -lt 4 ]; then
+  echo "usage: $0 BLOCK BUILD_DIR NETLIST MACRO_MODEL..." >&2
   exit 2
 fi
-mkdir -p "$1"
-build=$(cd "$1" && pwd)
-netlist=$2
-shift 2
+block=$1
+mkdir -p "$2"
+build=$(cd "$2" && pwd)
+netlist=$3
+shift 3
 macro_models=("$@")
 cell_models=()
 for file in ${CELL_MODELS:-}; do
   cell_models+=("$file")
 done
-tests=${GLS_TESTS:-"smoke:1 random_mix:101"}
 jobs=${JOBS:-4}
 limit=${TEST_TIMEOUT:-900}
-top=bza_awc_top
 passed=0
 failed=0
 
@@ -35,10 +34,31 @@ fail() {
 }
 
 finish() {
-  echo "gls: $passed passed, $failed failed"
+  echo "gls: $block: $passed passed, $failed failed"
   [ "$failed" -eq 0 ] && [ "$passed" -gt 0 ]
   exit
 }
+
+# Choose the top, harness and tests of the block
+case $block in
+  awc)
+    top=bza_awc_top
+    harness=(dv/tb dv/model)
+    includes=(dv/tb dv/model sw)
+    default_tests="smoke:1 random_mix:101"
+    ;;
+  gc)
+    top=bza_gc_top
+    harness=(dv/gc_tb dv/gc_model)
+    includes=(dv/gc_tb dv/gc_model)
+    default_tests="gc_smoke:1 gc_random:1"
+    ;;
+  *)
+    fail "unknown block $block (awc or gc)"
+    finish
+    ;;
+esac
+tests=${GLS_TESTS:-$default_tests}
 
 # Check the inputs
 # GLS_VERILATE builds the C++ harness and takes Verilator's options.
@@ -61,20 +81,31 @@ for file in "${cell_models[@]}" "${macro_models[@]}"; do
   models+=("$(readlink -f "$file")")
 done
 cells=$(grep -c '^  [A-Za-z_][A-Za-z0-9_]* [^ ]* *($' "$netlist")
-echo "gls: netlist $netlist, $cells cells"
+echo "gls: $top netlist $netlist, $cells cells"
+
+# Collect the harness sources
+shopt -s nullglob
+sources=()
+for folder in "${harness[@]}"; do
+  sources+=("$root/$folder"/*.cpp)
+done
+shopt -u nullglob
+flags=()
+for folder in "${includes[@]}"; do
+  flags+=(-CFLAGS "-I$root/$folder")
+done
 
 # Build the top-level harness on the netlist
 # The bound checkers attach to RTL modules, which the flat netlist no longer
 # has, so they are left out. The harness reads only the top-level ports.
-checkers=$(find "$root/rtl/checkers" -name '*.sv' 2> /dev/null | wc -l)
-echo "gls: building the harness with $GLS_VERILATE, without the $checkers bound checkers of the RTL"
+echo "gls: building the harness of ${harness[*]} with $GLS_VERILATE, without the bound checkers of the RTL"
 options=(--cc --exe --build -j "$jobs" --assert --x-initial unique --x-assign unique -O2
   -Wno-fatal -Wno-lint -Wno-style --top-module "$top" --Mdir "$build/harness"
-  -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1" -CFLAGS "-I$root/dv/tb" -CFLAGS "-I$root/dv/model" -CFLAGS "-I$root/sw")
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1" "${flags[@]}")
 start=$(date +%s)
 rm -rf "$build/harness"
-if (cd "$root" && $GLS_VERILATE "${options[@]}" "${models[@]}" "$netlist" \
-  "$root"/dv/tb/*.cpp "$root"/dv/model/*.cpp) > "$build/harness.log" 2>&1 && [ -x "$build/harness/V$top" ]; then
+if [ ${#sources[@]} -gt 0 ] && (cd "$root" && $GLS_VERILATE "${options[@]}" "${models[@]}" "$netlist" \
+  "${sources[@]}") > "$build/harness.log" 2>&1 && [ -x "$build/harness/V$top" ]; then
   echo "gls: harness built in $(($(date +%s) - start)) s"
 
   # Run the top-level tests
@@ -83,6 +114,7 @@ if (cd "$root" && $GLS_VERILATE "${options[@]}" "${models[@]}" "$netlist" \
     name=${entry%%:*}
     seed=${entry#*:}
     log="$build/logs/${name}_$seed.log"
+    echo "gls: running $name seed=$seed"
     began=$(date +%s)
     timeout "$limit" "$build/harness/V$top" "+test=$name" "+seed=$seed" +verilator+rand+reset+2 \
       "+verilator+seed+$seed" > "$log" 2>&1
@@ -97,7 +129,7 @@ if (cd "$root" && $GLS_VERILATE "${options[@]}" "${models[@]}" "$netlist" \
     fi
   done
 else
-  tail -n 30 "$build/harness.log"
+  [ -f "$build/harness.log" ] && tail -n 30 "$build/harness.log"
   fail "harness build, see $build/harness.log"
 fi
 

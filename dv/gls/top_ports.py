@@ -7,9 +7,28 @@ import sys
 CLOCK = "clk"
 RESET = "rst_n"
 IDLE_HIGH = {"power_fail_n"}
-CONTROL_NAMES = {"quiesce_done", "irq", "pready", "pslverr"}
 # Match the bare words, because AXI names run the channel into them (axi_awvalid)
 CONTROL_SUFFIXES = ("valid", "ready")
+
+# Name the checked outputs of each top
+# Every output that ends in valid or ready is checked as well. "named" must
+# all be present, and "low" are held low in reset besides those outputs.
+# The collector runs past the end of its table sweep (about 1,030 cycles), so
+# the readies that rise there are seen too.
+BLOCKS = {
+    "bza_awc_top": {
+        "named": ("quiesce_done", "irq", "pready", "pslverr"),
+        "low": ("pready",),
+        "run_cycles": 200,
+    },
+    "bza_gc_top": {
+        "named": ("rel_ready", "seal_ready", "free_valid", "grant_ready", "bad_valid", "fcmd_valid",
+                  "fcpl_ready", "remap_req_valid", "remap_rsp_ready", "fence_req", "axi_arvalid",
+                  "axi_rready", "irq", "pready", "pslverr"),
+        "low": ("pready", "fence_req"),
+        "run_cycles": 1200,
+    },
+}
 
 
 def fail(message):
@@ -50,11 +69,7 @@ def read_ports(path, top):
     return [(name, *ports[name]) for name in names]
 
 
-def is_control(name):
-    return name in CONTROL_NAMES or name.endswith(CONTROL_SUFFIXES)
-
-
-def write_include(ports, out):
+def write_include(top, block, ports, out):
     inputs = [(name, width) for name, direction, width in ports if direction == "input"]
     outputs = [(name, width) for name, direction, width in ports if direction == "output"]
     inouts = [name for name, direction, _ in ports if direction == "inout"]
@@ -64,9 +79,10 @@ def write_include(ports, out):
     for name in (CLOCK, RESET, *IDLE_HIGH):
         if name not in input_names:
             fail(f"input {name} is missing")
-    controls = [(name, width) for name, width in outputs if is_control(name)]
+    controls = [(name, width) for name, width in outputs
+                if name in block["named"] or name.endswith(CONTROL_SUFFIXES)]
     output_names = [name for name, _ in outputs]
-    for name in CONTROL_NAMES:
+    for name in block["named"]:
         if name not in output_names:
             fail(f"output {name} is missing")
 
@@ -74,11 +90,14 @@ def write_include(ports, out):
         return f" [{width - 1}:0]" if width > 1 else ""
 
     lines = [f"// Ports of the design under test, {len(inputs)} inputs and {len(outputs)} outputs", ""]
+    lines.append(f"`define RESET_X_TOP {top}")
+    lines.append("")
 
     # Declare the port signals
     lines += [f"logic{packed(width)} {name};" for name, width in inputs]
     lines += [f"wire{packed(width)} {name};" for name, width in outputs]
     lines.append("")
+    lines.append(f"localparam int RUN_CYCLES = {block['run_cycles']};")
     lines.append(f"localparam int CONTROL_OUTPUTS = {len(controls)};")
     lines.append("localparam string CONTROL_NAMES = \"" + " ".join(name for name, _ in controls) + "\";")
     lines.append("")
@@ -105,7 +124,7 @@ def write_include(ports, out):
     # Report handshake outputs that are not low in reset
     lines.append("task automatic check_low_in_reset(input int cycle, input string phase, inout int high);")
     for name, _ in controls:
-        if not name.endswith(CONTROL_SUFFIXES) and name != "pready":
+        if not name.endswith(CONTROL_SUFFIXES) and name not in block["low"]:
             continue
         lines.append(f"  if ({name} !== 1'b0) begin")
         lines.append("    high++;")
@@ -123,8 +142,10 @@ def main():
         print("usage: top_ports.py NETLIST TOP OUT.svh", file=sys.stderr)
         sys.exit(2)
     netlist, top, out = sys.argv[1:]
+    if top not in BLOCKS:
+        fail(f"no control outputs are listed for {top}")
     ports = read_ports(netlist, top)
-    controls = write_include(ports, out)
+    controls = write_include(top, BLOCKS[top], ports, out)
     if not controls:
         fail("no control outputs found")
     print(f"top_ports: {len(ports)} ports, checking {len(controls)} control outputs: "
