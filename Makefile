@@ -190,10 +190,10 @@ test:
 	else \
 	  echo "test: dv/tb/run_tests.sh is missing or not executable"; status=1; \
 	fi; \
-	for script in dv/gc_tb/run_tests.sh dv/gc_awc_tb/run.sh; do \
+	for script in dv/gc_tb/run_tests.sh dv/gc_awc_tb/run.sh dv/gc_model/selftest/run.sh; do \
 	  if [ -x $$script ]; then \
 	    echo "test: $$script"; \
-	    JOBS=$(TEST_JOBS) VERILATE="$(VERILATE_COMMAND)" $$script $(BUILD)/$$(basename $$(dirname $$script)) \
+	    JOBS=$(TEST_JOBS) VERILATE="$(VERILATE_COMMAND)" $$script $(BUILD)/$$(dirname $$script | sed -e 's|^dv/||' -e 's|/|_|g') \
 	      || status=1; \
 	  else \
 	    echo "test: $$script is missing or not executable"; status=1; \

@@ -71,7 +71,10 @@ Every top-level test checks these, from the models' own bookkeeping:
 The directed tests also attach the reference model, which predicts every
 table change, claim, COPY, remap outcome, erase, free offer, error log entry,
 counter and register value, and accepts every outcome the specification
-leaves free.
+leaves free. The reference model has a self-test of its own
+(``dv/gc_model/selftest``), which drives it with scripted port events, plants
+a fault in each case and checks that the model reports it. ``make test`` runs
+it too.
 
 Tests
 -----
