@@ -411,7 +411,9 @@ rests on the count. At the finish the collector reads the victim's count:
   again, up to RESCAN_LIMIT times, and after that it becomes STUCK;
 * 0: once all four FLOOR registers have been written since reset
   (STATUS.FLOORS_OK), it becomes ERASING and takes an erase-wait entry. Until
-  then it waits at the finish.
+  then it waits at the finish. It also waits there while the erase-wait queue
+  is full. When both victims wait for a free entry, either can take it, so
+  the order in which those two are erased is free.
 
 The erase-wait entry records, for each shard, the highest ``rel_seq`` taken on
 that shard's release lane up to and including the cycle in which the entry
@@ -462,7 +464,9 @@ failure is taken, STATUS.FROZEN and IRQ bit 4 are
 set until reset, and no new AXI read, flash command, remap request, fence
 request or free offer starts from the fourth cycle after the take. A valid
 already raised stays until its transfer. Outstanding AXI reads, flash
-completions and remap answers are still taken and dropped. The release and
+completions and remap answers are still taken and dropped. An ERASE
+completion taken after the take changes no table entry, but it ends its
+erase-wait entry, so STATUS.ERASE_WAIT no longer counts it. The release and
 seal inputs and the table keep working, so firmware can still read counts.
 
 The collector keeps no persistent state. Its table is lost at the cut, and
@@ -491,6 +495,32 @@ remap stays counted in the GC open superblock. The allocator must therefore
 keep a reserve of at least MAX_INFLIGHT destinations for each reset or cut it
 has to survive before firmware recounts, or a later victim can wait for a
 destination forever.
+
+After a cut, firmware rebuilds the table in this order. It writes CTRL.HOLD
+before STATUS.INIT_DONE rises and waits for INIT_DONE. It then writes every
+superblock with the table's WRITE operation, as the table below gives it,
+writes HEAD_SEQ and all four FLOOR registers, and clears HOLD. The counts come
+from the replayed L2P tables and the releases that replay will still send,
+never from the collector.
+
+=========================================  ===============================================
+Superblock at the cut                      State and count written
+=========================================  ===============================================
+FREE                                       FREE, 0
+OPEN                                       OPEN, PPAs mapped or with a release still to
+                                           come, minus the PPAs granted so far (the seal
+                                           adds those)
+SEALED, VICTIM, ERASING or STUCK           SEALED, PPAs mapped or with a release still to
+                                           come
+ERASE outstanding, or its completion       SEALED, 0, so that it is collected and erased
+dropped after a power failure was taken    again
+BAD                                        BAD, 0
+=========================================  ===============================================
+
+A copy destination with no durable remap record at the cut is neither mapped
+nor released, so it is left out of the counts. Replay sends no remap answer.
+The collector takes no release or seal while HOLD is set, so releases that
+replay sends before HOLD is cleared wait in the shards.
 
 Firmware must write a HEAD_SEQ only for a head whose records have released
 every PPA to the collector. A release lost at a cut after its record passed

@@ -1525,8 +1525,12 @@ void GcModel::evaluate(Victim& victim) {
       report_.note("model: superblock %u finished with count 0, release maxima 0x%" PRIx64 " 0x%" PRIx64 " 0x%" PRIx64
                    " 0x%" PRIx64,
                    victim.sb, running_max_[0], running_max_[1], running_max_[2], running_max_[3]);
+    size_t queued = 0;
+    for (const auto& other : victims_)
+      if (&other != &victim && other.ready && !other.gone()) queued++;
     victim.ready = true;
     victim.ready_cycle = now_;
+    victim.waited_for_room = queued >= 4;
     victim.snapshot = running_max_;
   }
 
@@ -1586,13 +1590,17 @@ void GcModel::erase_command(uint32_t sb) {
   }
 
   // The oldest waiting entry goes first. With more finished victims than
-  // erase-wait entries, the order in which the others take a freed entry is free.
+  // erase-wait entries, the order in which the others take a freed entry is
+  // free, and so is the order of two victims that both finished while the
+  // queue was full. The second rule also accepts such a pair when the first
+  // took an entry before the second finished.
   size_t waiting = 0;
   for (const auto& other : victims_)
     if (&other != victim && other.ready && !other.gone()) waiting++;
   for (const auto& other : victims_) {
     if (waiting >= 4) break;
     if (&other == victim || !other.ready || other.gone()) continue;
+    if (other.waited_for_room && victim->waited_for_room) continue;
     if (other.ready_cycle + kRaceWindow < victim->ready_cycle && table_[other.sb].count == 0 && !racy(other.sb))
       report_.fail("ERASE of superblock %u ahead of superblock %u, which finished earlier", sb, other.sb);
   }

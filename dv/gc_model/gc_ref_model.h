@@ -86,6 +86,7 @@ struct Victim {
   int64_t balance = 0;
   bool ready = false;
   uint64_t ready_cycle = 0;
+  bool waited_for_room = false;
   std::array<uint64_t, kShards> snapshot{};
   bool left = false;
   bool erased = false;
