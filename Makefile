@@ -332,14 +332,21 @@ model:
 	@test -x dv/protocol/run.sh || { echo "model: dv/protocol/run.sh is missing"; exit 1; }
 	dv/protocol/run.sh $(BUILD)/model
 
-# Measure line and branch coverage of the RTL over the top-level tests
+# Measure line and branch coverage of both blocks over their top-level tests
 # Coverage needs Verilator's own build, so this target never uses the team
-# simulator. It fails below 90% of lines or branches. The power-cut campaign
-# runs in make test only, because under Verilator's coverage build it would
-# take most of the CI time while adding little coverage to the directed
-# power tests.
+# simulator. A block fails below 90% of its lines or branches or on a failed
+# test, and the collector also fails on a cover point of its plan that no test
+# reached. Both blocks run even after the first fails. Bzura-AWC's power-cut
+# campaign runs in make test only, because under Verilator's coverage build it
+# would take most of the CI time while adding little coverage to the directed
+# power tests. The collector runs its whole list, cut campaign included, and
+# its test with a real Bzura-AWC runs in make test only, in a harness of its own.
 coverage:
-	COVERAGE_MIN=90 TEST_EXCLUDE='^power_cut_campaign$$' dv/tb/coverage.sh $(BUILD)/coverage
+	@status=0; \
+	COVERAGE_MIN=90 TEST_EXCLUDE='^power_cut_campaign$$' dv/tb/coverage.sh $(BUILD)/coverage || status=1; \
+	COVERAGE_MIN=90 JOBS=$(TEST_JOBS) dv/gc_tb/coverage.sh $(BUILD)/coverage_gc || status=1; \
+	if [ $$status -eq 0 ]; then echo "coverage: passed"; else echo "coverage: FAILED"; fi; \
+	exit $$status
 
 # Run the mutants of the mutant table against their tests
 mutants:

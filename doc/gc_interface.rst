@@ -465,8 +465,9 @@ set until reset, and no new AXI read, flash command, remap request, fence
 request or free offer starts from the fourth cycle after the take. A valid
 already raised stays until its transfer. Outstanding AXI reads, flash
 completions and remap answers are still taken and dropped. An ERASE
-completion taken after the take changes no table entry, but it ends its
-erase-wait entry, so STATUS.ERASE_WAIT no longer counts it. The release and
+completion taken after the take changes no table entry and leaves its
+erase-wait entry in place, so STATUS.ERASE_WAIT still counts it and
+STATUS.IDLE stays low until reset. The release and
 seal inputs and the table keep working, so firmware can still read counts.
 
 The collector keeps no persistent state. Its table is lost at the cut, and

@@ -635,7 +635,8 @@ Freeze and reset
 While ``cr_frozen`` is high no victim is taken and no scan start, fence
 request, ERASE or free offer rises. A valid already raised is held until its
 transfer. Table requests go on. An ERASE completion that arrives while
-frozen is taken and dropped, with no table change, and its entry is popped.
+frozen is taken and dropped by the flash port, so the table does not change
+and the entry stays in the erase-wait queue until reset.
 A free offer whose SET OPEN was answered stays pending, and the free FIFO is
 not popped.
 

@@ -118,9 +118,26 @@ Test                              Case
 ``gc_model_reset``                model attached
 ``gc_targets``,                   the performance targets (below)
 ``gc_targets_move``
+``gc_free_fifo_full``             a full free FIFO (five pushes dropped and
+                                  logged as FREE_FIFO_FULL), then 4,096
+                                  queued copies dropped at the head because
+                                  their superblock is no longer FREE
+``gc_head_stuck``                 an erase-wait entry whose count is no longer
+                                  0 when HEAD_SEQ passes, made STUCK
+``gc_frozen_erase``               a power failure with the fence
+                                  (``+frozen_at=fence``) or the ERASE
+                                  (``+frozen_at=erase``) outstanding
+``gc_victim_taken_over``          firmware moves a victim out of VICTIM while
+                                  it waits for the floors and while it settles
+``gc_ctrl_strobes``               CTRL writes with and without byte 0
 ``gc_awc_collect``                the collector with a real Bzura-AWC as shard
                                   0, through the collection of superblocks it
                                   wrote, on six seeds
+``gc_rebuild``                    five cuts on each of nine seeds, each
+                                  followed by replay, a collector reset and a
+                                  table rebuilt by firmware (below), one seed
+                                  with checkpoints far enough apart that both
+                                  victims wait for an erase-wait entry
 ================================  ===========================================
 
 Power-cut campaign
@@ -133,8 +150,44 @@ superblock erased before the cut and that no moved MU is mapped twice. A
 mismatch is printed as data corruption with its seed and cycle, and
 ``+cut_cycle`` reproduces a cut. Each run also resets the collector alone
 once. The live run goes on after each cut, so the campaign checks the state
-that a cut would leave, but it does not restart the collector or rebuild its
-table after a cut.
+that a cut would leave. ``gc_rebuild`` restarts the drive after each cut.
+
+Rebuild after a cut
+-------------------
+
+``gc_rebuild`` runs host traffic with collection on four shards and cuts
+power at a random cycle once the mount or the last rebuild has led to a
+passing erase. Half of the cuts are warned. ``power_fail_n`` falls, and the
+cut comes 40 to 2,032 cycles later, after the collector has frozen. The shards then roll back every
+record that was not durable at the failure with one ROLLED_BACK record. The
+other cuts come without warning, and the PPAs of records that were not
+durable are never released. At the cut the test keeps the shards' journals
+and checkpoints and the flash contents, resets the collector, drops every
+flash command, queued release and remap answer, and replays each shard from
+its checkpointed head. Replay rewrites the L2P tables and queues the releases
+of every record after the head on the lanes. Firmware then rebuilds the table
+as the interface specification's section "Power failure and reset" gives it,
+taking each superblock's state from the models as firmware would from its own
+records. It writes CTRL.HOLD in its first access after reset and the
+configuration and every FREE superblock in the allocator's order before the
+other superblocks.
+
+On a quiet mount the host and collection stay off after HOLD is cleared.
+Firmware recounts every SEALED superblock, and each RECOUNT_RESULT must equal
+the MUs that the replayed tables map into it. After the lanes have delivered
+every replayed release, each entry must hold its state and the count that the
+models hold, which for a SEALED superblock is its number of mapped MUs. On a
+busy mount the host and collection start as HOLD is cleared, while the
+replayed releases still arrive. The shards move no head until every replayed
+release has been taken. A busy mount is sometimes cut again before its
+replayed releases have all been delivered.
+
+Throughout the run, no release or seal may be taken from the reset until HOLD
+is cleared, each cut image must pass the campaign's checks, and a further
+check of the same kind runs every 2,000 to 6,000 cycles. The reference model
+is attached and predicts every table result, recount and error log entry. No
+COUNT_LIMIT, RELEASE_STATE or STUCK entry is allowed. The end of the run
+drains and compares every entry with the models.
 
 Performance
 -----------
@@ -143,11 +196,86 @@ Performance
 under its conditions and print each as a ``TARGET`` line. They fail when a
 target is missed. The README lists the figures.
 
+Cover points
+------------
+
+Each case that the plan must reach is a cover property in the collector's
+bound checkers. ``make coverage`` counts their hits over the whole test list
+and fails when any of them has none.
+
+=============================  ====================  ================================
+Cover property                 Checker               Case that must be reached
+=============================  ====================  ================================
+``c_rescan``                   ``bza_gc_erase_chk``  a victim rescanned
+``c_stuck``                    ``bza_gc_erase_chk``  a victim made STUCK
+``c_head_held``                ``bza_gc_erase_chk``  an erase-wait entry held by
+                                                     HEAD_SEQ with every floor
+                                                     written
+``c_table_full``               ``bza_gc_move_chk``   a full in-flight table (256
+                                                     entries)
+``c_limit_reached``            ``bza_gc_move_chk``   the in-flight table full at a
+                                                     MAX_INFLIGHT below 256
+``c_queue_full``               ``bza_gc_erase_chk``  a full erase-wait queue
+``c_back_to_back``             ``bza_gc_table_chk``  two updates of one entry chosen
+                                                     in back-to-back cycles
+``c_landed_before_release``    ``bza_gc_erase_chk``  a LANDED answer taken while the
+                                                     victim's balance is at or above
+                                                     0, so its GC_SOURCE release is
+                                                     still to come
+``c_landed_after_release``     ``bza_gc_erase_chk``  a LANDED answer taken while the
+                                                     balance is below 0, so its
+                                                     release came first
+=============================  ====================  ================================
+
+The checkers hold other cover properties as well. The coverage script lists
+those that no test reached, but it does not require them.
+
+Coverage
+--------
+
+``make coverage`` builds the collector with Verilator's line and user
+coverage, never with the team simulator, and runs the whole test list of
+``dv/gc_tb`` on it, cut campaign included (``dv/gc_tb/coverage.sh``). It sums
+the RTL files of ``rtl/bza_gc.f`` without the checkers, and it fails when
+lines or branches are below 90%, when a test fails, or when a cover point
+above has no hit. ``gc_awc_collect`` runs in ``make test`` only, because its
+harness builds Bzura-AWC too and is not part of the collector's coverage
+build. ``bza_gc_top.v`` has no procedural code and therefore no points.
+
+Points that no sequence at the top's ports can reach are listed with their
+reasons in ``dv/gc_tb/coverage_exclusions.txt``. The script drops them before
+it sums and prints how many it dropped. It fails when an excluded point was
+reached or an entry matches no point. Six points are excluded: the default
+arms of two state machines, two arms of the erase-wait head that the freeze
+makes unreachable, a case of the RAM FIFO's output buffer, and the lane
+enable of the free FIFO's RAM, which is tied high.
+
+=============================  ==========  =====================================
+Measure                        Required    Last run
+=============================  ==========  =====================================
+Lines of the collector's RTL   90%         100.0% (1,499 of 1,499)
+Branches                       90%         99.9% (1,123 of 1,124)
+Points excluded                            6, each with its reason
+Cover points reached           9 of 9      9 of 9, fewest hits 6 (``c_stuck``)
+Tests                          all pass    77 of 77
+=============================  ==========  =====================================
+
+The collector's part of the run took 1 minute 43 seconds with three jobs,
+build included.
+
+The branch left is the settle timer of ``bza_gc_erase_slot`` reaching its
+last read gap while the slot's previous count read still waits for the table.
+It needs the erase control's table port held for 63 cycles, which no test
+does. You can see a cover point fail by running ``dv/gc_tb/coverage.sh`` with
+``TEST_EXCLUDE='^gc_inflight$'``, which leaves out the only test that fills
+all 256 entries.
+
 Not covered
 -----------
 
-* No test rebuilds the collector's table after a cut, so the rule that a
-  rebuilt count must include the releases still to come is not checked.
+* ``gc_rebuild`` takes each superblock's state from the models, as firmware
+  would from its own records, and has no injected copy, summary or AXI
+  failures, so no STUCK superblock is rebuilt.
 * The shard models answer remaps from their own L2P. Only ``gc_awc_collect``
   uses the real Bzura-AWC, with shards 1 to 3 idle, and it has no power cut,
   no collector reset and no injected AXI or flash failures.

@@ -464,6 +464,7 @@ class Env {
  private:
   friend class bench::Models;
   friend struct EnvSelfTest;
+  friend struct RebuildBench;
   std::unique_ptr<bench::Models> models_;
   std::vector<std::string> plusargs_;
   uint64_t power_low_run_ = 0;

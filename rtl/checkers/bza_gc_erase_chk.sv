@@ -453,6 +453,12 @@ module bza_gc_erase_chk (
           phase == P_DRAIN && balance < 0 ##1 phase == P_FINISH);
       c_rescan_same_slot :
       cover property (@(posedge clk) disable iff (!rst_n) phase != P_FREE ##1 phase == P_START);
+
+      // Answer order against the GC_SOURCE releases, by the slot's balance
+      c_landed_before_release :
+      cover property (@(posedge clk) disable iff (!rst_n) landed_here && balance >= 0);
+      c_landed_after_release :
+      cover property (@(posedge clk) disable iff (!rst_n) landed_here && balance < 0);
 `endif
     end
   endgenerate
