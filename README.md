@@ -255,7 +255,9 @@ through `sw/bza_gc_regs.h`.
 | Relocation of valid MUs, 2,000-cycle copies, answers within 200 cycles | 1 per 16 cycles | 11.02 cycles per MU | `make test` (`gc_targets_move`) |
 | ERASE after the three conditions hold (fence acknowledge) | 64 cycles | 2 cycles | `make test` (`gc_targets`) |
 | Power-cut campaign | 500 cut points, no mismatch | 500 cut points, no mismatch | `make test` (`gc_cut_campaign`) |
-| Top-level tests | all pass | 62 of 62, and 6 of 6 with a real Bzura-AWC as shard 0 | `make test` |
+| Top-level tests | all pass | 77 of 77, and 6 of 6 with a real Bzura-AWC as shard 0 | `make test` |
+| Synthesized netlist in the top-level harness | one test passes | `gc_smoke` and `gc_random` (seed 1) pass | `make gls` |
+| Control outputs known after reset from unknown state | all | 15 of 15, in all 2,417 samples | `make gls` |
 | Line and branch coverage of the collector's RTL | 90% each, every plan cover point reached | 100.0% lines, 99.9% branches, 6 unreachable points excluded with reasons, 9 of 9 cover points | `make coverage` |
 | Mutants killed | 30 rows, at most two waived | 28 of 30 killed, 2 proved equivalent and waived (m56, m60) | `make mutants` |
 | Formal proofs at 8 superblocks, 8 in-flight entries, 2 active shards | table counts, erase rule, in-flight entries, freeze, progress | table counts, the erase rule, in-flight entries and the freeze proved unbounded; ERASE within 64 cycles of the fence acknowledge proved; the head's bound to the fence not proved (see the known issues); 9 tasks | `make formal` |
@@ -274,9 +276,8 @@ from run to run, for the same reason as Bzura-AWC's.
 | Bzura-AWC: a second power failure right after replay | the summary-offer proof assumes that replay leaves the ring within its normal limit. A second power failure after replay and before firmware moves the head is not covered |
 | Bzura-AWC: a host read seen waiting 38,000 cycles | in an early version of the harness with a real Bzura-AWC under the collector, a host read that overlapped a write waiting for a PPA grant (the allocator had no free superblock) had not completed 38,000 cycles after it was taken. It was not reproduced or diagnosed, and that harness now bounds its fence wait at 2,000 cycles |
 | Bzura-AWC: `bza_shadow_map` does not route clean at its full 512 rows | best of three macro placements was 1,830 router DRC violations at the register-file pins; it is laid out at 256 rows, where it routes clean |
-| Bzura-GC: sign-off not yet run | the layout and the netlist checks of the collector have not been run |
+| Bzura-GC: sign-off not yet run | the layout of the collector has not been run |
 | Bzura-GC: the erase-wait head's progress bound is not proved | PDR stayed at its fifth frame after 10 minutes, and k-induction needs a ranking of the head's wait against the erase control's table arbiter that is not written. The simulator checks the bound (`head_reaches_fence`) on every test |
 | Bzura-GC: proof limits | the erase proof rules out a push into a full free FIFO, so FREE_FIFO_FULL is not proved, and the mover proof assumes that a completion or answer with a tag in use answers that entry's own command, so a stray answer that names a live entry is not covered |
 | Bzura-GC: thin synthesis margin | the layout estimate meets the clock with 4 ps to spare (scanner LPN to L2P address), and the ideal-clock slack moved between +9.8 ps and +96.8 ps over the last runs, so a small change can make it fail |
-| Bzura-GC: no test rebuilds the table after a cut | the power-cut campaign checks the state each cut leaves but does not restart the collector and recount, so the rule that a rebuilt count includes the releases still to come is not tested |
 | Bzura-GC: limits of the test with a real Bzura-AWC | shards 1 to 3 are idle, collector destinations come only from superblocks not used before in the run, and it has no power cut, no collector reset and no injected AXI or flash failures |
