@@ -53,6 +53,8 @@ jobs=(
   "bza_gc_table cover"
   "bza_gc_erase prove"
   "bza_gc_erase cover"
+  "bza_gc_erase_head prove"
+  "bza_gc_erase_head cover"
   "bza_gc_move prove"
   "bza_gc_move cover"
   "bza_gc_freeze prove"

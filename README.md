@@ -260,7 +260,7 @@ through `sw/bza_gc_regs.h`.
 | Control outputs known after reset from unknown state | all | 15 of 15, in all 2,417 samples | `make gls` |
 | Line and branch coverage of the collector's RTL | 90% each, every plan cover point reached | 100.0% lines, 99.9% branches, 6 unreachable points excluded with reasons, 9 of 9 cover points | `make coverage` |
 | Mutants killed | 30 rows, at most two waived | 28 of 30 killed, 2 proved equivalent and waived (m56, m60) | `make mutants` |
-| Formal proofs at 8 superblocks, 8 in-flight entries, 2 active shards | table counts, erase rule, in-flight entries, freeze, progress | table counts, the erase rule, in-flight entries and the freeze proved unbounded; ERASE within 64 cycles of the fence acknowledge proved; the head's bound to the fence not proved (see the known issues); 9 tasks | `make formal` |
+| Formal proofs at 8 superblocks, 8 in-flight entries, 2 active shards | table counts, erase rule, in-flight entries, freeze, progress | table counts, the erase rule, in-flight entries, the freeze, ERASE within 64 cycles of the fence acknowledge and the head's 59-cycle bound to its count read proved unbounded; 11 tasks | `make formal` |
 | Worst setup slack, ideal clocks, ASAP7 slow corner, full size | 0 ps or more at 2,350 ps | +96.8 ps, total negative slack 0, 95,473 cells (layout estimate: met with 4 ps to spare) | `make synth` (`synth-gc`) |
 
 The measurements use the DRAM model at 100 cycles of latency with 25% random
@@ -277,7 +277,6 @@ from run to run, for the same reason as Bzura-AWC's.
 | Bzura-AWC: a host read seen waiting 38,000 cycles | in an early version of the harness with a real Bzura-AWC under the collector, a host read that overlapped a write waiting for a PPA grant (the allocator had no free superblock) had not completed 38,000 cycles after it was taken. It was not reproduced or diagnosed, and that harness now bounds its fence wait at 2,000 cycles |
 | Bzura-AWC: `bza_shadow_map` does not route clean at its full 512 rows | best of three macro placements was 1,830 router DRC violations at the register-file pins; it is laid out at 256 rows, where it routes clean |
 | Bzura-GC: sign-off not yet run | the layout of the collector has not been run |
-| Bzura-GC: the erase-wait head's progress bound is not proved | PDR stayed at its fifth frame after 10 minutes, and k-induction needs a ranking of the head's wait against the erase control's table arbiter that is not written. The simulator checks the bound (`head_reaches_fence`) on every test |
-| Bzura-GC: proof limits | the erase proof rules out a push into a full free FIFO, so FREE_FIFO_FULL is not proved, and the mover proof assumes that a completion or answer with a tag in use answers that entry's own command, so a stray answer that names a live entry is not covered |
+| Bzura-GC: proof limits | the erase proof rules out a push into a full free FIFO, so FREE_FIFO_FULL is not proved, and the mover proof assumes that a completion or answer with a tag in use answers that entry's own command, so a stray answer that names a live entry is not covered. The head's bound holds while the table takes each request of the erase control within 2 cycles, which is not proved |
 | Bzura-GC: thin synthesis margin | the layout estimate meets the clock with 4 ps to spare (scanner LPN to L2P address), and the ideal-clock slack moved between +9.8 ps and +96.8 ps over the last runs, so a small change can make it fail |
 | Bzura-GC: limits of the test with a real Bzura-AWC | shards 1 to 3 are idle, collector destinations come only from superblocks not used before in the run, and it has no power cut, no collector reset and no injected AXI or flash failures |
