@@ -259,7 +259,7 @@ synth-awc:
 synth-gc:
 	$(call synthesize_block,$(GC_TOP),$(GC_SYN_SOURCES),$(GC_SYNTH_DIR))
 
-# Lay out every unit and prove each routed netlist equal to its RTL, outside CI
+# Lay out the units of both blocks and prove each routed netlist equal to its RTL, outside CI
 # Every unit runs even after another fails, so one table shows them all.
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: set FLOW_HOME to the flow folder of OpenROAD-flow-scripts"; exit 1; }
@@ -286,6 +286,7 @@ $(foreach unit,$(PNR_UNITS),$(eval \
 # make, whose -j and -k would break its order.
 pnr_flow_vars = DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(1) \
 	WORK_HOME=$(PNR_DIR)/$(1)/flow SYNTH_NETLIST_FILES=$(PNR_DIR)/$(1)/synth/$(1).v \
+	UNIT_SYN_LIST=$($(1)_SYN_LIST) \
 	NUM_CORES=$(PNR_CORES) $(ROUTER_FLOW_VARS) \
 	UNIT_IS_BLOCK=$(if $(filter $(1),$(PNR_BLOCKS)),1,0) \
 	UNIT_BLOCK_LEFS="$(call pnr_block_files,$(1),.lef)" \
@@ -295,11 +296,12 @@ pnr_flow_vars = DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(1) \
 
 # Synthesize one unit, lay it out and check its routed netlist
 $(PNR_DIR)/%/done:
+	@test -n "$($*_SYN_LIST)" || { echo "pnr: $*: syn/units.mk gives it no synthesis list"; exit 1; }
 	@rm -rf $(@D) && mkdir -p $(@D)/synth $(@D)/flow $(@D)/equiv/in
-	@echo "pnr: $*: synthesis$(if $($*_PARAMS), with $($*_PARAMS))"
+	@echo "pnr: $*: synthesis from $($*_SYN_LIST)$(if $($*_PARAMS), with $($*_PARAMS))"
 	@SYN_TOP=$* SYN_PARAMS="$($*_PARAMS)" SYN_BLACKBOXES="$($*_BLOCKS)" \
 	SYN_RESET=rst_n SYN_INCLUDE=rtl/include \
-	SYN_FILES="$(SYN_SOURCES)" SYN_SDC=$(SDC) SYN_OUT=$(@D)/synth \
+	SYN_FILES="$(call list_sources,$($*_SYN_LIST))" SYN_SDC=$(SDC) SYN_OUT=$(@D)/synth \
 	SYN_REFERENCE=$(@D)/synth/reference.v \
 	SYN_LIBS="$(CELL_LIBS) $(MACRO_LIBS) $(call pnr_block_files,$*,_WC.lib)" \
 	SYN_DONT_USE="$(DONT_USE)" SYN_TECH_LEF=$(TECH_LEF) \

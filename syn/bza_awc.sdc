@@ -1,4 +1,4 @@
-# Bzura-AWC timing constraints
+# Bzura timing constraints
 
 # Define the clock
 # Times are in picoseconds, the unit of the ASAP7 libraries.
@@ -31,9 +31,9 @@ set_false_path -from [get_ports rst_n]
 # Cut the power-fail input
 # power_fail_n comes from a board comparator with no relation to clk. It feeds
 # only the first flop of the two-flop synchronizer, so this path is cut and
-# that flop gets the next cycle to resolve. The port exists only on the top
-# and on the power-loss controller, because the other units are also laid out
-# alone.
+# that flop gets the next cycle to resolve. The port exists only on the tops,
+# on the power-loss controller and on the collector's CSR block, because the
+# other units are also laid out alone.
 set power_fail_port [get_ports -quiet power_fail_n]
 if {[llength $power_fail_port] > 0} {
   set_false_path -from $power_fail_port

@@ -1,4 +1,4 @@
-# Bzura-AWC layout configuration for ASAP7
+# Bzura layout configuration for ASAP7
 
 export PLATFORM = asap7
 export DESIGN_NAME ?= bza_awc_top
@@ -6,8 +6,9 @@ export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 
 PROJECT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
-# Name the synthesis build
-SYN_FILE_LIST := $(PROJECT_DIR)/rtl/bza_awc_syn.f
+# Name the synthesis build of the unit's block
+UNIT_SYN_LIST ?= rtl/bza_awc_syn.f
+SYN_FILE_LIST := $(PROJECT_DIR)/$(UNIT_SYN_LIST)
 export VERILOG_FILES = $(addprefix $(PROJECT_DIR)/,$(shell sed -e '/^[[:space:]]*+/d' \
 	-e '/^[[:space:]]*$$/d' $(SYN_FILE_LIST)))
 export VERILOG_INCLUDE_DIRS = $(PROJECT_DIR)/rtl/include
@@ -53,12 +54,16 @@ export PLACE_DENSITY ?= 0.55
 # Leave room at the register-file pins
 # Each register file has over 200 pins on M4 along its left edge. The
 # register files are placed in columns by script, each facing a 14 um
-# channel, and the halo keeps cells out of the channels. The shadow map has
-# 28 of them and gets a larger core to fit the columns.
+# channel, and the halo keeps cells out of the channels. The units with the
+# most of them get a larger core, so that the columns fit inside it and leave
+# room for the logic on the right.
 export MACRO_PLACE_HALO = 8 2
 export MACRO_PLACEMENT_TCL = $(PROJECT_DIR)/syn/macro_columns.tcl
-ifeq ($(DESIGN_NAME),bza_shadow_map)
+ifneq ($(filter $(DESIGN_NAME),bza_shadow_map bza_gc_table),)
 export CORE_UTILIZATION = 28
+endif
+ifeq ($(DESIGN_NAME),bza_gc_erase)
+export CORE_UTILIZATION = 25
 endif
 
 # Stop the router after 20 passes

@@ -9,6 +9,14 @@
 set channel 14.0
 set spacing 2.0
 
+# Keep the pins off the M5 tracks
+# The platform's M5 tracks lie every 0.048 um from 0.012 um. Where a track ran
+# over a column's pin edge the router left over 1,000 violations at that
+# column, so each column starts 0.020 um past a multiple of the pitch, where
+# the nearest tracks clear the pins' middle by 0.020 and 0.028 um.
+set track_pitch 0.048
+set pin_phase 0.020
+
 set block [ord::get_db_block]
 set core [$block getCoreArea]
 set core_left [ord::dbu_to_microns [$core xMin]]
@@ -38,7 +46,8 @@ foreach name $macros {
     set y [expr {$core_bottom + $spacing}]
     set column_width 0.0
   }
-  place_macro -macro_name $name -location [list $x $y] -orientation R0
+  set x_placed [expr {ceil(($x - $pin_phase) / $track_pitch) * $track_pitch + $pin_phase}]
+  place_macro -macro_name $name -location [list $x_placed $y] -orientation R0
   set y [expr {$y + $height + $spacing}]
   set column_width [expr {max($column_width, $width)}]
 }

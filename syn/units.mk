@@ -1,9 +1,9 @@
 # Layout units
 
-# Lay out each child of the top alone, and the history of bza_apply
-# The largest go first, so that the two layouts that run at once end close
-# together. A unit waits for its blocks.
-PNR_UNITS = \
+# Lay out each child of both tops alone, and the history of bza_apply
+# The largest of each block go first, so that the two layouts that run at
+# once end close together. A unit waits for its blocks.
+AWC_PNR_UNITS = \
 	bza_ap_history \
 	bza_shadow_map \
 	bza_apply \
@@ -19,6 +19,24 @@ PNR_UNITS = \
 	bza_cpl_arb \
 	bza_rel_arb \
 	bza_pwr_ctl
+
+# Keep every unit of the collector at full size
+# The largest, bza_gc_move, synthesizes to about 38,800 cells.
+GC_PNR_UNITS = \
+	bza_gc_move \
+	bza_gc_scan \
+	bza_gc_erase \
+	bza_gc_csr \
+	bza_gc_table \
+	bza_gc_axi_rd \
+	bza_gc_select \
+	bza_gc_flash
+
+PNR_UNITS = $(AWC_PNR_UNITS) $(GC_PNR_UNITS)
+
+# Synthesize each unit from its own block's list
+$(foreach unit,$(AWC_PNR_UNITS),$(eval $(unit)_SYN_LIST = $(SYN_LIST)))
+$(foreach unit,$(GC_PNR_UNITS),$(eval $(unit)_SYN_LIST = $(GC_SYN_LIST)))
 
 # Reduce the units past the 40,000-cell limit of one layout
 # The shipped build keeps the full sizes of the top.
