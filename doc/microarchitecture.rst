@@ -162,6 +162,15 @@ FIFOs.
 Program tracker
 ~~~~~~~~~~~~~~~
 
+Jobs wait in a queue of 64 entries, one per slot, in the order of their
+allocation. Every queued job holds a slot, so ``pt_job_ready`` is high
+whenever the intake has a free slot, and a write that waits for its PPAs
+never holds the intake or the reads behind it. The queue is kept in RAM
+behind ``bza_fifo``, and a job reaches the head of an empty queue three
+cycles after its allocation. The head job takes every grant until its last
+MU, so the first programs of the commands take their PPAs in allocation
+order, and only reissues come between them.
+
 For each job the tracker issues one program per MU, in MU order, one per
 cycle: it takes a grant PPA, writes it to lane ``offset mod 4`` of the group's
 row and sends the program request with tag ``row * 4 + lane`` in the same
@@ -292,6 +301,13 @@ Lock requests and unlocks leave through one request register. Unlocks go
 first, at most one request of each class is outstanding, and host and
 prefetch requests take turns when both wait. A denied prefetch stays at the
 head of its queue and asks again.
+
+Prefetch jobs wait in a queue of 64 entries, one per slot, in the order of
+their allocation. Every queued job holds a slot, so ``rd_pf_ready`` is high
+whenever the intake has a free slot. A prefetch that waits at the head for
+the write response of an overlapping apply therefore never holds the intake
+or the reads behind it. The queue is kept in RAM behind ``bza_fifo``, and a
+job reaches the head of an empty queue three cycles after its allocation.
 
 Host reads enter a two-entry queue. A host read whose lock is denied steps
 aside into a retry buffer of ``BZA_READ_RETRY`` (4) entries, so the read

@@ -44,6 +44,12 @@ Test                        Cover point that must be reached, or the test fails
 ``read_mix``                a read that waited on a durable write, was passed
                             by a later read before that write was applied, and
                             returned the write's new mapping
+``read_behind_grant_wait``  twelve writes taken and waiting for PPAs with the
+                            grant stream stopped, and reads behind them of
+                            clear ranges and of the writes' own ranges, within
+                            the specification's bound and with the old
+                            mapping; the first programs then follow the order
+                            of acceptance
 ``intake_at_sequence``      an overlapping intake in the cycle the older write
                             is sequenced
 ``prefetch_vs_apply``       a prefetch finishing while an overlapping apply waits

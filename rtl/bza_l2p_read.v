@@ -105,7 +105,7 @@ module bza_l2p_read (
   output wire rd_fatal;
   output wire [BZA_HTAG_W-1:0] rd_err_tag;
 
-  localparam integer PF_DEPTH = 4;
+  localparam integer PF_DEPTH = BZA_SLOTS;
   localparam integer HOST_DEPTH = 2;
   localparam integer CPL_DEPTH = 3;
   localparam integer BUF_DEPTH = BZA_RLOCKS * BZA_GROUPS;
@@ -149,11 +149,11 @@ module bza_l2p_read (
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Prefetch job queue
+  // Prefetch job queue, one entry per slot
   wire pf_valid;
   wire pf_pop;
   wire [PF_BITS-1:0] pf_head;
-  wire [2:0] pf_count;
+  wire [$clog2(PF_DEPTH + 1)-1:0] pf_count;
 
   bza_fifo #(
       .WIDTH(PF_BITS),

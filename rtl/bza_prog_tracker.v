@@ -126,6 +126,8 @@ module bza_prog_tracker (
   localparam [3:0] REISSUE_FULL = REISSUE_DEPTH[3:0];
 
   // Job queue
+  // The queue holds a job for every slot, because a write that waits for its
+  // PPAs must not hold the intake and the reads behind it.
   wire job_valid;
   wire job_pop;
   wire [JOB_W-1:0] job_data;
@@ -133,12 +135,12 @@ module bza_prog_tracker (
   /* verilator lint_off UNUSEDSIGNAL */
   // The intake raises in_alloc_valid only with pt_job_ready high, so the
   // queue fill is not needed here.
-  wire [1:0] job_count;
+  wire [BZA_SLOT_W:0] job_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   bza_fifo #(
       .WIDTH(JOB_W),
-      .DEPTH(2)
+      .DEPTH(BZA_SLOTS)
   ) u_job_queue (
       .clk(clk),
       .rst_n(rst_n),

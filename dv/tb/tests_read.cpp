@@ -1,4 +1,4 @@
-// Host reads that step aside
+// Host reads that step aside or pass waiting writes
 
 #include <algorithm>
 #include <cinttypes>
@@ -347,9 +347,140 @@ void test_read_mix(Env& env) {
   if (hits == 0) env.report.fail("no read overtaken by a later read returned the new mapping of a write it waited on");
 }
 
+// Reads and writes taken while older writes wait for PPAs
+
+void test_read_behind_grant_wait(Env& env) {
+  const uint32_t write_count = 12;
+  const uint32_t clear_chunks = 4;
+  more::start(env, write_count + clear_chunks, true);
+  env.dram.latency = 100;
+  env.dram.backpressure = 0.25;
+  env.host.cpl_backpressure = 0.25;
+  env.flash.fail_rate = 0.0;
+
+  // Follow the first programs of the writes
+  // No program fails in this test, so every request is a first program.
+  std::vector<uint16_t> writes;
+  size_t programming = 0;
+  env.step_hook = [&] {
+    if (!env.flash.req_fire) return;
+    auto found = std::find(writes.begin(), writes.end(), env.flash.request.htag);
+    if (found == writes.end()) return;
+    size_t index = (size_t)(found - writes.begin());
+    if (index < programming)
+      env.report.fail("write tag 0x%04x took a PPA after the younger write tag 0x%04x had started", writes[index],
+                      writes[programming]);
+    programming = std::max(programming, index);
+  };
+
+  // Stop the grant stream
+  // A PPA already offered stays offered, so the first write can take one and
+  // then waits for the rest.
+  env.flash.grant_gap = 1.0;
+
+  // Read one range and measure it
+  uint64_t worst = 0;
+  uint16_t worst_tag = 0;
+  auto read_alone = [&](uint32_t chunk, uint32_t offset, uint32_t count) -> const Command* {
+    Desc read = env.range_desc(true, chunk, offset, count);
+    env.host.push(read);
+    if (!env.run_until([&] { return completed(env, read.tag); }, 5000, "a read behind writes waiting for PPAs"))
+      return nullptr;
+    const Command* command = find_command(env, read.tag);
+    uint64_t latency = command->cpl_cycle - command->accept_cycle;
+    env.report.note("read tag 0x%04x of chunk 0x%07x MUs %u to %u: %" PRIu64 " cycles", read.tag, chunk, offset,
+                    offset + count - 1, latency);
+    if (latency > worst) {
+      worst = latency;
+      worst_tag = read.tag;
+    }
+    return command;
+  };
+
+  // Queue three writes and a read of a clear range behind them
+  std::vector<Range> ranges;
+  for (uint32_t i = 0; i < write_count; i++) {
+    uint32_t count = env.rng.uniform(2, 32);
+    ranges.push_back({env.chunks[i], env.rng.uniform(0, 32 - count), count});
+  }
+  auto push_write = [&](uint32_t i) {
+    Desc write = env.range_desc(false, ranges[i].chunk, ranges[i].offset, ranges[i].count);
+    env.host.push(write);
+    writes.push_back(write.tag);
+  };
+  for (uint32_t i = 0; i < 3; i++) push_write(i);
+  if (!read_alone(env.chunks[write_count], 0, 32)) return;
+
+  // Queue the other writes and let their prefetches finish
+  // The read bound assumes a free read lock, which the prefetches of nine
+  // new writes could all hold at once.
+  for (uint32_t i = 3; i < write_count; i++) push_write(i);
+  auto all_taken = [&] {
+    for (uint16_t tag : writes)
+      if (!find_command(env, tag)) return false;
+    return true;
+  };
+  if (!env.run_until(all_taken, 2000, "every write taken while older writes wait for PPAs")) return;
+  env.run(600);
+
+  // Read clear ranges and the ranges of waiting writes
+  for (uint32_t i = 1; i < clear_chunks && env.ok(); i++) {
+    uint32_t count = env.rng.uniform(1, 32);
+    if (!read_alone(env.chunks[write_count + i], env.rng.uniform(0, 32 - count), count)) return;
+  }
+  std::vector<const Command*> overlapping;
+  for (uint32_t i : {0u, write_count / 2, write_count - 1}) {
+    const Command* read = read_alone(ranges[i].chunk, 0, 32);
+    if (!read) return;
+    overlapping.push_back(read);
+  }
+
+  // Check that every write still waits
+  for (size_t i = 0; i < writes.size(); i++) {
+    const Command* write = find_command(env, writes[i]);
+    if (write->next_first >= write->desc.count || write->completed) {
+      env.report.fail("write tag 0x%04x has all its PPAs with the grant stream stopped, so the case was not reached",
+                      writes[i]);
+      return;
+    }
+  }
+  uint32_t slots = reg::status_slots(env.apb_read(reg::kStatus));
+  if (slots != write_count)
+    env.report.fail("STATUS.SLOTS_USED %u with %u writes waiting for PPAs", slots, write_count);
+  env.report.note("%u writes taken and waiting for PPAs, STATUS.SLOTS_USED %u", write_count, slots);
+
+  // Check that reads of waiting writes saw the old mapping
+  for (const Command* read : overlapping) {
+    for (uint32_t k = 0; k < read->desc.count; k++) {
+      uint32_t lpn = read->desc.lpn + k;
+      if (read->got[k] != env.model->initial(lpn)) {
+        env.report.fail("read tag 0x%04x LPN 0x%08x returned 0x%08x, expected the old mapping 0x%08x",
+                        read->desc.tag, lpn, read->got[k], env.model->initial(lpn));
+        return;
+      }
+    }
+  }
+
+  bool pass = worst <= kReadBound;
+  printf("TARGET read behind writes waiting for PPAs: at most %" PRIu64 " cycles from descriptor handshake to last "
+         "completion beat required; measured worst %" PRIu64 " cycles (tag 0x%04x): %s\n",
+         kReadBound, worst, worst_tag, pass ? "met" : "MISSED");
+  if (!pass)
+    env.report.fail("read behind writes waiting for PPAs took %" PRIu64 " cycles (tag 0x%04x)", worst, worst_tag);
+
+  // Start the grant stream and let the writes finish
+  env.flash.grant_gap = 0.1;
+  if (!wait_all(env, writes, 60000, "the writes after the grant stream started")) return;
+  if (programming != writes.size() - 1)
+    env.report.fail("only %zu of %zu writes were programmed", programming + 1, writes.size());
+  env.step_hook = nullptr;
+  if (env.drain(40000)) env.final_checks();
+}
+
 }  // namespace
 
 TestRegistrar read_step_aside("read_step_aside", test_read_step_aside);
 TestRegistrar read_mix("read_mix", test_read_mix);
+TestRegistrar read_behind_grant_wait("read_behind_grant_wait", test_read_behind_grant_wait);
 
 }  // namespace bza

@@ -6,6 +6,7 @@ module bza_l2p_read_chk (
     in_rd_valid,
     rd_in_ready,
     in_alloc_valid,
+    in_alloc_slot,
     rd_pf_ready,
     rd_rl_valid,
     rl_rd_ready,
@@ -52,7 +53,9 @@ module bza_l2p_read_chk (
     ar_ok,
     unlock_pend,
     done_valid,
-    post_issue
+    post_issue,
+    pf_pop,
+    pf_slot
 );
 
   `include "bza_params.vh"
@@ -63,6 +66,7 @@ module bza_l2p_read_chk (
   input logic in_rd_valid;
   input logic rd_in_ready;
   input logic in_alloc_valid;
+  input logic [BZA_SLOT_W-1:0] in_alloc_slot;
   input logic rd_pf_ready;
   input logic rd_rl_valid;
   input logic rl_rd_ready;
@@ -110,6 +114,8 @@ module bza_l2p_read_chk (
   input logic [BZA_RLOCKS-1:0] unlock_pend;
   input logic done_valid;
   input logic post_issue;
+  input logic pf_pop;
+  input logic [BZA_SLOT_W-1:0] pf_slot;
 
   localparam logic [1:0] LK_IDLE = 2'd0;
   localparam logic [1:0] LK_WAIT = 2'd2;
@@ -154,6 +160,26 @@ module bza_l2p_read_chk (
   prefetch_has_room :
   assert property (@(posedge clk) disable iff (!rst_n) in_alloc_valid |-> rd_pf_ready)
   else $error("prefetch job broadcast without queue room");
+
+  // Track the slots with a queued prefetch
+  logic [BZA_SLOTS-1:0] pf_queued;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pf_queued <= '0;
+    end else begin
+      if (pf_pop) pf_queued[pf_slot] <= 1'b0;
+      if (in_alloc_valid && rd_pf_ready) pf_queued[in_alloc_slot] <= 1'b1;
+    end
+  end
+
+  prefetch_once_per_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_alloc_valid |-> !pf_queued[in_alloc_slot] || (pf_pop && pf_slot == in_alloc_slot))
+  else $error("second prefetch queued for slot %0d", in_alloc_slot);
+
+  prefetch_room_per_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) !rd_pf_ready |-> &pf_queued)
+  else $error("prefetch refused while a slot has none queued");
 
   // Lock protocol
   answer_two_cycles :

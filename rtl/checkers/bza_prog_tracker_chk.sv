@@ -103,6 +103,10 @@ module bza_prog_tracker_chk (
   assert property (@(posedge clk) disable iff (!rst_n) in_alloc_valid |-> pt_job_ready)
   else $error("job pushed into a full queue");
 
+  job_queue_room_per_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) !pt_job_ready |-> &job_open)
+  else $error("job refused while a slot has no job queued");
+
   reissue_queue_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) reissue_push |-> reissue_ready)
   else $error("reissue pushed into a full queue");
