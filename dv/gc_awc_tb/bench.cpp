@@ -131,6 +131,25 @@ Bench::Bench(const std::string& test, uint64_t seed_, int argc, char** argv)
   top.reset(new Vbza_gc_awc_tb(context.get()));
   model.reset(new RefModel(report));
 
+  // Starve the allocator under single host reads
+  // One read at a time, on the DRAM that the specification's read bound
+  // assumes, lets every read of a clear range be held to that bound.
+  if (test == "gc_awc_read_starve") {
+    knobs.spare = 0;
+    knobs.gc_low = 2;
+    knobs.gc_high = 3;
+    knobs.host_gap = 4;
+    knobs.host_inflight = 32;
+    knobs.max_mus = 16;
+    knobs.read_share = 0.4;
+    knobs.read_inflight = 1;
+    knobs.dram_latency = 100;
+    knobs.backpressure = 0.25;
+    knobs.clear_read_check = 1;
+    knobs.fence_bound = 0;
+    expect_starvation = true;
+  }
+
   // Read knob overrides
   auto number = [&](const char* name, double fallback) {
     std::string key = std::string("+") + name + "=";
@@ -152,6 +171,7 @@ Bench::Bench(const std::string& test, uint64_t seed_, int argc, char** argv)
   BZA_KNOB(max_mus);
   BZA_KNOB(host_gap);
   BZA_KNOB(read_share);
+  BZA_KNOB(read_inflight);
   BZA_KNOB(dram_latency);
   BZA_KNOB(backpressure);
   BZA_KNOB(prog_min);
@@ -165,6 +185,9 @@ Bench::Bench(const std::string& test, uint64_t seed_, int argc, char** argv)
   BZA_KNOB(nand_min);
   BZA_KNOB(nand_max);
   BZA_KNOB(fence_max);
+  BZA_KNOB(fence_bound);
+  BZA_KNOB(clear_read_check);
+  BZA_KNOB(read_stall);
   BZA_KNOB(checkpoint_interval);
   BZA_KNOB(cycle_limit);
 #undef BZA_KNOB
@@ -247,8 +270,10 @@ void Bench::describe() {
                 entry.second.accept_cycle);
   int used = 0;
   for (const CopyEntry& entry : entries_) used += entry.used;
-  report.note("  %d copy entries in use, grant offers host %d GC %d, outputs fcmd %d fence %d free %d", used,
-              awc_grant_hold_, gc_grant_hold_, top->gc_fcmd_valid, top->gc_fence_req, top->gc_free_valid);
+  report.note("  %d copy entries in use, grant offers host %d GC %d, outputs fcmd %d fence %d free %d, descriptor "
+              "offered %d ready %d, grant_ready %d",
+              used, awc_grant_hold_, gc_grant_hold_, top->gc_fcmd_valid, top->gc_fence_req, top->gc_free_valid,
+              desc_hold_, top->awc_desc_ready, top->awc_grant_ready);
   for (uint32_t sb : declared_)
     report.note("  superblock %u kind %d state %u count %" PRId64 " granted %u next %u sealed %d", sb,
                 (int)blocks_[sb].kind, blocks_[sb].state, blocks_[sb].count, blocks_[sb].granted,
@@ -360,7 +385,7 @@ void Bench::drive_host() {
   if (!desc_hold_ && host_on_ && cycle >= next_desc_ && commands_.size() < 48) {
     size_t reads = commands_.size() - writes_inflight_;
     bool read = rng.chance(knobs.read_share);
-    if ((read && reads < 4) || (!read && writes_inflight_ < knobs.host_inflight)) {
+    if ((read && reads < knobs.read_inflight) || (!read && writes_inflight_ < knobs.host_inflight)) {
       desc_payload_ = make_desc();
       desc_payload_.read = read;
       desc_hold_ = true;
@@ -474,15 +499,21 @@ void Bench::drive_collector_flash() {
   top->gc_fcpl_status = fcpl_job_.status;
 }
 
-// A host read still in shard 0 long after the fence request is taken as not
-// yet translated. Waiting for it could deadlock, because it may wait for
-// writes that wait for the superblock this fence frees.
+// The host cannot tell when shard 0 translates a read, so the fence waits for
+// every read taken before the request and for its NAND read_stats. With
+// +fence_bound a read still in shard 0 that long after the request is taken
+// as not yet translated.
 void Bench::drive_fence() {
   bool clear = true;
+  fence_by_bound_ = false;
   if (fence_seen_) {
-    for (const auto& entry : commands_)
-      if (entry.second.desc.read && entry.second.accept_cycle < fence_rise_ && cycle < fence_rise_ + kTranslateBound)
+    for (const auto& entry : commands_) {
+      if (!entry.second.desc.read || entry.second.accept_cycle >= fence_rise_) continue;
+      if (knobs.fence_bound && cycle >= fence_rise_ + knobs.fence_bound)
+        fence_by_bound_ = true;
+      else
         clear = false;
+    }
     for (const NandRead& read : nand_reads_)
       if (read.accept_cycle < fence_rise_) clear = false;
   }
@@ -572,6 +603,11 @@ void Bench::sample_outputs() {
   s.fcpl = fcpl_hold_ && top->gc_fcpl_ready;
   s.fence_req = top->gc_fence_req;
 
+  // Shard 0 asks for a PPA that the allocator has no superblock for
+  bool space = !pool_.empty();
+  for (uint32_t sb : host_open_) space = space || blocks_[sb].next_offset < knobs.sb_pages;
+  grant_starved_ = top->awc_grant_ready && !awc_grant_hold_ && !space;
+
   s.aw = top->awc_axi_awvalid && awready_;
   s.aw_payload = WriteBurst{};
   s.aw_payload.id = top->awc_axi_awid;
@@ -646,6 +682,7 @@ void Bench::update_models() {
   }
   update_fence();
   update_nand();
+  update_reads();
 }
 
 void Bench::update_writes() {
@@ -720,6 +757,9 @@ void Bench::on_desc() {
   HostCommand command;
   command.desc = desc_payload_;
   command.accept_cycle = cycle;
+  command.chunk = command.desc.lpn >> 5;
+  uint32_t offset = command.desc.lpn & 31;
+  command.mask = command.desc.count >= 32 ? 0xFFFFFFFFu : ((1u << command.desc.count) - 1) << offset;
   if (!command.desc.read) {
     for (uint32_t i = 0; i < command.desc.count; i++) command.versions.push_back(++version_counter_);
     writes_inflight_++;
@@ -730,6 +770,14 @@ void Bench::on_desc() {
   }
   commands_[command.desc.tag] = command;
   model->on_desc(desc_payload_, cycle);
+
+  // Keep the write, whose record can later hold overlapping reads
+  if (!command.desc.read) {
+    Hold hold;
+    hold.mask = command.mask;
+    hold.command = model->by_tag(command.desc.tag);
+    if (hold.command) holds_[command.chunk].push_back(hold);
+  }
 }
 
 void Bench::on_cpl() {
@@ -750,7 +798,10 @@ void Bench::on_cpl() {
                                        command.accept_cycle});
       }
     }
-    if (beat.last) commands_.erase(it);
+    if (beat.last) {
+      finish_read(command);
+      commands_.erase(it);
+    }
     return;
   }
   if (beat.status == kCplOk)
@@ -776,6 +827,147 @@ void Bench::update_nand() {
   }
 }
 
+// Host read waits
+
+void Bench::add_hold(const Record& record, uint32_t type, uint64_t seq) {
+  if (type != kRecGc || record.beats.size() != 3) return;
+  Hold hold;
+  hold.lpn = record.beats[0].w[1];
+  hold.mask = 1u << (hold.lpn & 31);
+  hold.start = cycle;
+  hold.dst = record.beats[1].w[1];
+  std::vector<Hold>& list = holds_[hold.lpn >> 5];
+  list.push_back(hold);
+  gc_holds_[seq] = {hold.lpn >> 5, list.size() - 1};
+}
+
+void Bench::end_gc_hold(uint64_t seq, uint32_t reason) {
+  auto it = gc_holds_.find(seq);
+  if (it == gc_holds_.end()) return;
+  Hold& hold = holds_[it->second.first][it->second.second];
+  hold.released = true;
+  hold.landed = reason == kRelGcSource;
+  if (!hold.landed || hold.written) {
+    hold.end = cycle;
+    gc_holds_.erase(it);
+  }
+}
+
+// Tell whether a durable, not yet applied record overlapped the read since it
+// was taken, and from which cycle its range has been clear
+bool Bench::read_held(const HostCommand& command, uint64_t* clear_from) const {
+  bool held = false;
+  uint64_t last = command.accept_cycle;
+  auto list = holds_.find(command.chunk);
+  if (list != holds_.end()) {
+    for (const Hold& hold : list->second) {
+      if (!(hold.mask & command.mask)) continue;
+      uint64_t start = hold.command ? hold.command->durable_cycle : hold.start;
+      uint64_t end = hold.command ? hold.command->l2p_done_cycle : hold.end;
+      if (start == 0 || start > cycle) continue;
+      if (end == 0 || end > cycle) end = cycle;
+      if (end < command.accept_cycle) continue;
+      held = true;
+      last = std::max(last, end);
+    }
+  }
+  *clear_from = last;
+  return held;
+}
+
+void Bench::update_reads() {
+  // Track the episodes in which the allocator has no superblock to grant from
+  if (grant_starved_) {
+    read_stats.starved_cycles++;
+    if (!read_stats.starving) {
+      read_stats.starved_episodes++;
+      read_stats.episode_start = cycle;
+      read_stats.starving = true;
+    }
+    read_stats.longest_episode = std::max(read_stats.longest_episode, cycle - read_stats.episode_start + 1);
+  } else {
+    read_stats.starving = false;
+  }
+
+  for (auto& entry : commands_) {
+    HostCommand& read = entry.second;
+    if (!read.desc.read) continue;
+
+    // Mark reads that overlap a write still waiting for PPAs
+    if (grant_starved_ && !read.starved_overlap) {
+      for (const auto& other : commands_) {
+        const HostCommand& write = other.second;
+        if (!write.desc.read && write.chunk == read.chunk && (write.mask & read.mask) &&
+            (uint32_t)__builtin_popcount(write.issued) < write.desc.count)
+          read.starved_overlap = true;
+      }
+    }
+
+    // Mark reads taken behind any write still waiting for PPAs
+    if (grant_starved_ && !read.starved_behind) {
+      for (const auto& other : commands_) {
+        const HostCommand& write = other.second;
+        if (!write.desc.read && write.accept_cycle < read.accept_cycle &&
+            (uint32_t)__builtin_popcount(write.issued) < write.desc.count)
+          read.starved_behind = true;
+      }
+    }
+
+    // Check the reads that have waited long
+    uint64_t wait = cycle - read.accept_cycle;
+    if (read.stalled || (wait <= kClearReadBound && wait <= knobs.read_stall)) continue;
+    uint64_t clear_from = 0;
+    bool held = read_held(read, &clear_from);
+    if (knobs.clear_read_check && wait > kClearReadBound && !held && !read.over_bound) {
+      report.fail("host read tag 0x%04x LPN 0x%08x count %u taken at cycle %" PRIu64
+                  " has no durable overlapping write and is still pending after %" PRIu64
+                  " cycles, expected its last beat within %" PRIu64,
+                  entry.first, read.desc.lpn, read.desc.count, read.accept_cycle, wait, kClearReadBound);
+      read.over_bound = true;
+    }
+    if (knobs.read_stall && cycle - clear_from > knobs.read_stall) {
+      report.fail("host read tag 0x%04x LPN 0x%08x count %u taken at cycle %" PRIu64
+                  " is still pending %" PRIu64 " cycles after its range became clear at cycle %" PRIu64,
+                  entry.first, read.desc.lpn, read.desc.count, read.accept_cycle, cycle - clear_from, clear_from);
+      read.stalled = true;
+      describe();
+      stop();
+    }
+  }
+}
+
+void Bench::finish_read(const HostCommand& command) {
+  uint64_t wait = cycle - command.accept_cycle;
+  uint64_t clear_from = 0;
+  bool held = read_held(command, &clear_from);
+  read_stats.reads++;
+  if (wait > read_stats.longest) {
+    read_stats.longest = wait;
+    read_stats.longest_tag = command.desc.tag;
+    read_stats.longest_cycle = command.accept_cycle;
+  }
+  read_stats.longest_after_clear = std::max(read_stats.longest_after_clear, cycle - clear_from);
+  if (!held) {
+    read_stats.clear++;
+    read_stats.longest_clear = std::max(read_stats.longest_clear, wait);
+    if (knobs.clear_read_check && wait > kClearReadBound && !command.over_bound)
+      report.fail("host read tag 0x%04x LPN 0x%08x count %u taken at cycle %" PRIu64
+                  " has no durable overlapping write and completed after %" PRIu64 " cycles, expected at most %" PRIu64,
+                  command.desc.tag, command.desc.lpn, command.desc.count, command.accept_cycle, wait, kClearReadBound);
+  }
+  if (command.starved_overlap) {
+    read_stats.starved++;
+    read_stats.longest_starved = std::max(read_stats.longest_starved, wait);
+  }
+  if (command.starved_behind) {
+    read_stats.behind++;
+    read_stats.longest_behind = std::max(read_stats.longest_behind, wait);
+  } else if (!held) {
+    read_stats.clear_free++;
+    read_stats.longest_clear_free = std::max(read_stats.longest_clear_free, wait);
+  }
+}
+
 // Shard 0 programs
 
 void Bench::on_grant_awc(uint32_t ppa) {
@@ -792,7 +984,10 @@ void Bench::on_prog_req() {
   auto command = commands_.find(request.htag);
   if (command != commands_.end() && !command->second.desc.read) {
     uint32_t mu = request.lpn - command->second.desc.lpn;
-    if (mu < command->second.versions.size()) version = command->second.versions[mu];
+    if (mu < command->second.versions.size()) {
+      version = command->second.versions[mu];
+      command->second.issued |= 1u << mu;
+    }
   }
   auto page = pages_.find(request.ppa);
   if (page != pages_.end() && page->second.programmed)
@@ -845,6 +1040,16 @@ void Bench::on_write_done(const WriteBurst& burst) {
         if (strobe == 0) continue;
         uint32_t lpn = (uint32_t)((addr - l2p_base) >> 2) + lane;
         model->on_l2p_write(lpn, burst.data[i].w[lane], burst.aw_cycle, cycle);
+        for (auto it = gc_holds_.begin(); it != gc_holds_.end();) {
+          Hold& hold = holds_[it->second.first][it->second.second];
+          if (hold.lpn == lpn && hold.dst == burst.data[i].w[lane]) hold.written = true;
+          if (hold.released && hold.written) {
+            hold.end = cycle;
+            it = gc_holds_.erase(it);
+          } else {
+            ++it;
+          }
+        }
       }
     }
   } else {
@@ -876,6 +1081,7 @@ void Bench::parse_journal() {
     model->on_record(record);
     size_t after = model->pending_releases();
     if (after > before) releases_left_[seq] += (int)(after - before);
+    add_hold(record, (header.w[0] >> 8) & 3, seq);
 
     // Keep every PPA the record names, for the erase check
     uint32_t type = (header.w[0] >> 8) & 3;
@@ -916,6 +1122,7 @@ void Bench::on_release(uint32_t ppa, uint32_t reason, uint64_t seq) {
     bad_retired_.push_back(ppa);
     bad_ppas_.insert(ppa);
   }
+  if (reason == kRelGcSource || reason == kRelGcDropped) end_gc_hold(seq, reason);
   if (reason == kRelGcDropped) {
     auto dest = dests_.find(ppa);
     if (dest == dests_.end() || dest->second != Dest::kDropPending)
@@ -1241,6 +1448,13 @@ void Bench::update_fence() {
     counts.fences++;
   }
   if (fence_seen_ && fence_ack_ && s.fence_req) {
+    read_stats.longest_fence = std::max(read_stats.longest_fence, cycle - fence_rise_);
+    if (fence_by_bound_) {
+      read_stats.fences_by_bound++;
+      report.note("fence raised at cycle %" PRIu64 " acknowledged with a host read still in shard 0 after %" PRIu64
+                  " cycles",
+                  fence_rise_, knobs.fence_bound);
+    }
     fence_seen_ = false;
     fence_low_expected_ = true;
     fence_since_erase_ = true;

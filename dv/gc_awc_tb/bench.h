@@ -24,7 +24,9 @@ namespace gcawc {
 
 constexpr uint32_t kNone = 0xFFFFFFFFu;
 constexpr int kOtherShards = 3;
-constexpr uint64_t kTranslateBound = 2000;
+
+// The specification's bound on a read of a clear range, handshake to last beat
+constexpr uint64_t kClearReadBound = 300;
 
 inline uint32_t sb_of(uint32_t ppa) { return ppa >> 20; }
 inline uint32_t make_ppa(uint32_t sb, uint32_t offset) { return (sb << 20) | (offset & 0xFFFFFu); }
@@ -58,6 +60,7 @@ struct Knobs {
   uint32_t max_mus = 8;
   uint32_t host_gap = 20;             // mean cycles between descriptors
   double read_share = 0.1;
+  uint32_t read_inflight = 4;         // host reads outstanding at most
   uint32_t dram_latency = 60;
   double backpressure = 0.25;
   uint32_t prog_min = 100;
@@ -71,6 +74,9 @@ struct Knobs {
   uint32_t nand_min = 200;            // NAND read of a host read completion
   uint32_t nand_max = 4000;
   uint32_t fence_max = 60;
+  uint64_t fence_bound = 0;           // cycles a pending host read holds the fence, 0 for no limit
+  uint32_t clear_read_check = 0;      // 1 checks reads of a clear range against kClearReadBound
+  uint64_t read_stall = 20000;        // cycles a read may stay pending once its range is clear
   uint32_t checkpoint_interval = 1500;
   uint64_t cycle_limit = 4000000;
 };
@@ -189,6 +195,39 @@ struct HostCommand {
   std::vector<uint64_t> versions;
   uint64_t accept_cycle = 0;
   uint32_t beats_seen = 0;
+  uint32_t chunk = 0;
+  uint32_t mask = 0;
+  uint32_t issued = 0;                // MUs whose first program was requested
+  bool starved_overlap = false;       // overlapped a write waiting for a PPA while the allocator was empty
+  bool starved_behind = false;        // taken after a write waiting for a PPA while the allocator was empty
+  bool over_bound = false;            // reported past the specification's read bound
+  bool stalled = false;               // reported as a hang
+};
+
+// A journal record that can hold an overlapping host read
+struct Hold {
+  uint32_t mask = 0;
+  uint64_t start = 0;
+  uint64_t end = 0;                   // 0 while durable and not yet applied
+  const Command* command = nullptr;   // COMMIT records end at the command's last L2P write
+  uint32_t lpn = kNone;               // GC records end at their release and, if landed, their L2P write
+  uint32_t dst = kNone;
+  bool released = false;
+  bool landed = false;
+  bool written = false;
+};
+
+// Host read waits and allocator starvation seen during the run
+struct ReadStats {
+  uint64_t reads = 0;
+  uint64_t longest = 0, longest_tag = 0, longest_cycle = 0;
+  uint64_t clear = 0, longest_clear = 0;
+  uint64_t starved = 0, longest_starved = 0;
+  uint64_t behind = 0, longest_behind = 0, clear_free = 0, longest_clear_free = 0;
+  uint64_t longest_after_clear = 0;
+  uint64_t starved_cycles = 0, starved_episodes = 0, longest_episode = 0, episode_start = 0;
+  bool starving = false;
+  uint64_t longest_fence = 0, fences_by_bound = 0;
 };
 
 struct ProgReq {
@@ -309,6 +348,11 @@ class Bench {
   void update_writes();
   void update_fence();
   void update_nand();
+  void update_reads();
+  void finish_read(const HostCommand& command);
+  bool read_held(const HostCommand& command, uint64_t* clear_from) const;
+  void add_hold(const Record& record, uint32_t type, uint64_t seq);
+  void end_gc_hold(uint64_t seq, uint32_t reason);
   void parse_journal();
   void check_erase(uint32_t sb);
   uint64_t head_at(uint64_t when) const;
@@ -346,6 +390,10 @@ class Bench {
   bool cpl_ready_ = false;
   uint32_t writes_inflight_ = 0;
   std::vector<NandRead> nand_reads_;
+  std::unordered_map<uint32_t, std::vector<Hold>> holds_;
+  std::map<uint64_t, std::pair<uint32_t, size_t>> gc_holds_;
+  bool grant_starved_ = false;
+  bool fence_by_bound_ = false;
   uint64_t host_writes_ = 0, host_reads_ = 0, host_mus_ = 0;
 
   // Shard 0 flash
@@ -488,6 +536,10 @@ class Bench {
 
  private:
   uint64_t landed_while_host_ = 0;
+
+ public:
+  ReadStats read_stats;
+  bool expect_starvation = false;
 };
 
 }  // namespace gcawc

@@ -338,9 +338,25 @@ bool Bench::collect() {
 bool Bench::drain() {
   set_host(false);
   report.note("host stopped after %" PRIu64 " writes and %" PRIu64 " reads, draining", host_writes_, host_reads_);
-  bool host_done = run_until([&] { return commands_.empty() && !desc_hold_ && nand_reads_.empty(); }, 200000,
-                             "the host commands to complete");
-  if (!host_done) return false;
+
+  // Keep checkpointing while the host commands finish
+  // A write still in flight can wait for a PPA that only an erase frees, and
+  // that erase waits for HEAD_SEQ to pass its superblock's releases.
+  uint64_t next_checkpoint = cycle + knobs.checkpoint_interval;
+  uint64_t host_deadline = cycle + 200000;
+  while (ok() && !(commands_.empty() && !desc_hold_ && nand_reads_.empty())) {
+    if (cycle >= host_deadline) {
+      report.fail("timeout after 200000 cycles waiting for the host commands to complete");
+      stop();
+      return false;
+    }
+    step();
+    if (cycle >= next_checkpoint) {
+      checkpoint();
+      next_checkpoint = cycle + knobs.checkpoint_interval;
+    }
+  }
+  if (!ok()) return false;
   gc_write_reg(gc::kCtrl, 0);
 
   // Keep checkpointing until both blocks are idle
@@ -505,6 +521,10 @@ void Bench::final_checks() {
   if (reopened_ == 0) report.fail("no erased superblock was opened again for host writes");
   if (counts.landed == 0) report.fail("no remap landed in shard 0");
   if (landed_while_host_ == 0) report.fail("no remap landed while host writes were in flight");
+  if (expect_starvation && read_stats.starved_episodes == 0) report.fail("the allocator never ran out of superblocks");
+  if (expect_starvation && read_stats.starved == 0)
+    report.fail("no host read overlapped a write waiting for a PPA while the allocator was empty");
+  if (expect_starvation && read_stats.clear == 0) report.fail("no host read of a clear range was checked");
 }
 
 int Bench::finish() {
@@ -519,6 +539,19 @@ int Bench::finish() {
               "), %" PRIu64 " seals, %" PRIu64 " fences, %" PRIu64 " checkpoints",
               host_writes_, host_mus_, host_reads_, counts.nand_reads, counts.releases, counts.reason[0],
               counts.reason[1], counts.reason[3], counts.reason[4], counts.seals, counts.fences, counts.checkpoints);
+  const ReadStats& stats = read_stats;
+  report.note("host reads: %" PRIu64 " taken, longest wait %" PRIu64 " cycles (tag 0x%04" PRIx64
+              " taken at cycle %" PRIu64 "), %" PRIu64 " of clear ranges with longest %" PRIu64 ", %" PRIu64
+              " beside writes waiting for PPAs with longest %" PRIu64 ", longest after the range cleared %" PRIu64,
+              stats.reads, stats.longest, stats.longest_tag, stats.longest_cycle, stats.clear, stats.longest_clear,
+              stats.starved, stats.longest_starved, stats.longest_after_clear);
+  report.note("host reads taken behind a write waiting for PPAs: %" PRIu64 " with longest %" PRIu64
+              ", other reads of clear ranges: %" PRIu64 " with longest %" PRIu64,
+              stats.behind, stats.longest_behind, stats.clear_free, stats.longest_clear_free);
+  report.note("allocator empty for %" PRIu64 " cycles in %" PRIu64 " episodes, longest %" PRIu64
+              "; longest fence wait %" PRIu64 " cycles, %" PRIu64 " fences acknowledged by the bound",
+              stats.starved_cycles, stats.starved_episodes, stats.longest_episode, stats.longest_fence,
+              stats.fences_by_bound);
   if (report.failed()) {
     printf("RESULT FAIL %s seed=%" PRIu64 " cycles=%" PRIu64 " errors=%d\n", report.test.c_str(), seed, cycle,
            report.errors);

@@ -25,7 +25,7 @@ int main(int argc, char** argv) {
   const char* seed_text = plusarg(argc, argv, "seed");
   std::string name = test ? test : "gc_awc_collect";
   uint64_t seed = seed_text ? strtoull(seed_text, nullptr, 0) : 1;
-  if (name != "gc_awc_collect") {
+  if (name != "gc_awc_collect" && name != "gc_awc_read_starve") {
     printf("unknown test %s\nRESULT FAIL %s seed=%" PRIu64 "\n", name.c_str(), name.c_str(), seed);
     return 1;
   }
