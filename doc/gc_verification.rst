@@ -270,6 +270,15 @@ does. You can see a cover point fail by running ``dv/gc_tb/coverage.sh`` with
 ``TEST_EXCLUDE='^gc_inflight$'``, which leaves out the only test that fills
 all 256 entries.
 
+Netlist
+-------
+
+``make gls`` runs the synthesized netlist of the collector in the testbench
+through ``gc_smoke`` and ``gc_random`` (seed 1) without the bound checkers,
+and it checks that every valid, ready and request output, ``irq``,
+``pready`` and ``pslverr`` are known after a reset from unknown state
+(``dv/gls/README.rst``).
+
 Not covered
 -----------
 
