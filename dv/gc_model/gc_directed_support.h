@@ -158,6 +158,53 @@ inline void set_ctrl(Env& env, uint32_t value) {
   if (env.apb_write(reg::kCtrl, value)) env.report.fail("CTRL write 0x%x answered PSLVERR", value);
 }
 
+inline void force(Env& env, bool enable = false) { set_ctrl(env, reg::kCtrlForce | (enable ? reg::kCtrlEnable : 0)); }
+
+// Superblock of the next LOAD_P2L, the next victim claimed
+inline int next_load(Env& env, PortLog& log, uint64_t timeout) {
+  size_t seen = log.commands.size();
+  int sb = -1;
+  env.run_until(
+      [&] {
+        for (size_t i = seen; i < log.commands.size(); i++)
+          if (log.commands[i].op == kLoadP2l) {
+            sb = (int)sb_of(log.commands[i].src);
+            return true;
+          }
+        return false;
+      },
+      timeout, "a LOAD_P2L");
+  return sb;
+}
+
+// Every copy and remap answered
+inline bool wait_moves(Env& env, uint64_t timeout) {
+  return env.run_until(
+      [&] {
+        if (env.flash_outstanding()) return false;
+        for (int s = 0; s < kShards; s++)
+          if (env.remaps_pending(s)) return false;
+        return true;
+      },
+      timeout, "the copies and remaps to end");
+}
+
+// Rewrite the table after a collector reset with only some floors written
+inline void rebuild_with_floors(Env& env, int floors) {
+  env.wait_init_done();
+  env.write_config(env.plan());
+  set_ctrl(env, reg::kCtrlHold);
+  for (uint16_t sb : env.superblocks()) {
+    uint8_t state = env.allocator_state(sb);
+    if (state == kAbsent) continue;
+    TableResult result = env.table_op(kWrite, sb, state, state == kFree ? 0 : env.expected_count(sb));
+    if (result.refused) env.report.fail("rewriting superblock %u was refused", sb);
+  }
+  env.write_head_seqs();
+  for (int s = 0; s < floors; s++) env.apb_write64(reg::floor_lo(s), env.next_seq(s) - 1);
+  set_ctrl(env, 0);
+}
+
 // Drain, compare the table and the log, and close the ledger
 inline void finish(Env& env, AttachedModel& checked) {
   if (!env.ok()) return;

@@ -1505,6 +1505,14 @@ void GcModel::evaluate_all() {
   for (auto& victim : victims_) evaluate(victim);
 }
 
+// Other victims that finished with count 0 and are not yet erased, stuck or dropped
+size_t GcModel::finished_others(const Victim& victim) const {
+  size_t finished = 0;
+  for (const auto& other : victims_)
+    if (&other != &victim && other.ready && !other.gone()) finished++;
+  return finished;
+}
+
 void GcModel::evaluate(Victim& victim) {
   if (victim.gone() || frozen_) return;
   bool relocated = victim.scan.ended && victim.entries == 0 && victim.scan.found.empty() && victim.balance <= 0;
@@ -1525,12 +1533,9 @@ void GcModel::evaluate(Victim& victim) {
       report_.note("model: superblock %u finished with count 0, release maxima 0x%" PRIx64 " 0x%" PRIx64 " 0x%" PRIx64
                    " 0x%" PRIx64,
                    victim.sb, running_max_[0], running_max_[1], running_max_[2], running_max_[3]);
-    size_t queued = 0;
-    for (const auto& other : victims_)
-      if (&other != &victim && other.ready && !other.gone()) queued++;
+    victim.waited_for_room = finished_others(victim) >= 4;
     victim.ready = true;
     victim.ready_cycle = now_;
-    victim.waited_for_room = queued >= 4;
     victim.snapshot = running_max_;
   }
 
@@ -1594,9 +1599,7 @@ void GcModel::erase_command(uint32_t sb) {
   // free, and so is the order of two victims that both finished while the
   // queue was full. The second rule also accepts such a pair when the first
   // took an entry before the second finished.
-  size_t waiting = 0;
-  for (const auto& other : victims_)
-    if (&other != victim && other.ready && !other.gone()) waiting++;
+  size_t waiting = finished_others(*victim);
   for (const auto& other : victims_) {
     if (waiting >= 4) break;
     if (&other == victim || !other.ready || other.gone()) continue;

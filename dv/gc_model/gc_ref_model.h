@@ -257,6 +257,7 @@ class GcModel : public Observer {
   bool victim_stuck_allowed(uint32_t sb) const;
   void drop_finished();
   void evaluate(Victim& victim);
+  size_t finished_others(const Victim& victim) const;
   void evaluate_all();
   Scan* active_load_scan();
   Scan* reading_scan();

@@ -12,58 +12,11 @@ namespace bza {
 namespace gc {
 namespace {
 
-void force_pass(Env& env) { set_ctrl(env, reg::kCtrlForce); }
-
-// Superblock of the next LOAD_P2L
-int next_victim(Env& env, PortLog& log, uint64_t timeout) {
-  size_t seen = log.commands.size();
-  int sb = -1;
-  env.run_until(
-      [&] {
-        for (size_t i = seen; i < log.commands.size(); i++)
-          if (log.commands[i].op == kLoadP2l) {
-            sb = (int)sb_of(log.commands[i].src);
-            return true;
-          }
-        return false;
-      },
-      timeout, "a LOAD_P2L");
-  return sb;
-}
-
-// Every copy and remap answered
-bool copies_done(Env& env, uint64_t timeout) {
-  return env.run_until(
-      [&] {
-        if (env.flash_outstanding()) return false;
-        for (int s = 0; s < kShards; s++)
-          if (env.remaps_pending(s)) return false;
-        return true;
-      },
-      timeout, "the copies and remaps to end");
-}
-
 // Poll STATUS.ERASE_WAIT every 64 cycles
 bool erase_wait_reaches(Env& env, uint32_t entries, uint64_t timeout) {
   return env.run_until(
       [&] { return env.cycle % 64 == 0 && reg::status_erase_wait(env.apb_read(reg::kStatus)) == entries; }, timeout,
       "the erase-wait queue");
-}
-
-// Rewrite the table after a collector reset with only some floors written
-void rebuild_with_floors(Env& env, int floors) {
-  env.wait_init_done();
-  env.write_config(env.plan());
-  set_ctrl(env, reg::kCtrlHold);
-  for (uint16_t sb : env.superblocks()) {
-    uint8_t state = env.allocator_state(sb);
-    if (state == kAbsent) continue;
-    TableResult result = env.table_op(kWrite, sb, state, state == kFree ? 0 : env.expected_count(sb));
-    if (result.refused) env.report.fail("rewriting superblock %u was refused", sb);
-  }
-  env.write_head_seqs();
-  for (int s = 0; s < floors; s++) env.apb_write64(reg::floor_lo(s), env.next_seq(s) - 1);
-  set_ctrl(env, 0);
 }
 
 // A full free FIFO drops and logs, and copies that are no longer FREE are dropped at its head
@@ -123,10 +76,10 @@ void gc_head_stuck(Env& env) {
   if (!env.mount(plan)) return;
 
   // Hold the victim in the erase-wait queue on HEAD_SEQ
-  force_pass(env);
-  int victim = next_victim(env, log, 10000);
+  force(env);
+  int victim = next_load(env, log, 10000);
   if (victim < 0) return;
-  copies_done(env, 100000);
+  wait_moves(env, 100000);
   if (!erase_wait_reaches(env, 1, 60000)) return;
   expect_entry(env, env.table_op(kRead, (uint16_t)victim), kErasing, 0, "victim waiting for erase");
 
@@ -172,8 +125,8 @@ void gc_frozen_erase(Env& env) {
   env.hold_fence(at_fence);
 
   // Run one victim up to the fence or the ERASE
-  force_pass(env);
-  int victim = next_victim(env, log, 10000);
+  force(env);
+  int victim = next_load(env, log, 10000);
   if (victim < 0) return;
   if (at_fence) {
     env.run_until([&] { return !log.fence_rises.empty(); }, 100000, "the fence request");
@@ -234,10 +187,10 @@ void gc_victim_taken_over(Env& env) {
   rebuild_with_floors(env, 3);
 
   // Take over a victim at count 0 that waits for the last floor
-  force_pass(env);
-  int first = next_victim(env, log, 10000);
+  force(env);
+  int first = next_load(env, log, 10000);
   if (first < 0) return;
-  copies_done(env, 100000);
+  wait_moves(env, 100000);
   env.step(3000);
   expect_entry(env, env.table_op(kRead, (uint16_t)first), kVictim, 0, "victim waiting for the floors");
   env.report.note("victim %d waits for the last floor, firmware makes it STUCK", first);
@@ -249,11 +202,11 @@ void gc_victim_taken_over(Env& env) {
   env.apb_expect(reg::kStatus, 0, 7u << 8, "STATUS.ERASE_WAIT after the refused SET ERASING");
 
   // Move a victim that settles above 0 back to SEALED
-  force_pass(env);
-  int second = next_victim(env, log, 10000);
+  force(env);
+  int second = next_load(env, log, 10000);
   if (second < 0) return;
   env.table_op(kAdd, (uint16_t)second, 0, 2);
-  copies_done(env, 100000);
+  wait_moves(env, 100000);
   env.step(500);
   TableResult settling = env.table_op(kRead, (uint16_t)second);
   if (settling.state != kVictim || settling.count != 2)
@@ -294,7 +247,7 @@ void gc_ctrl_strobes(Env& env) {
 
   // Write byte 0 alone to force a pass
   if (env.apb_write(reg::kCtrl, reg::kCtrlForce | 0xFF00u, 0x1)) env.report.fail("CTRL write of byte 0 answered PSLVERR");
-  int victim = next_victim(env, log, 10000);
+  int victim = next_load(env, log, 10000);
   if (victim >= 0) env.report.note("byte 0 forced a pass that claimed superblock %d", victim);
   env.apb_expect(reg::kCtrl, 0, all, "CTRL after FORCE");
   finish(env, checked);

@@ -40,25 +40,6 @@ int expected_victim(Env& env, const std::vector<uint16_t>& candidates, int32_t l
   return best;
 }
 
-void force(Env& env, bool enable = false) { set_ctrl(env, reg::kCtrlForce | (enable ? reg::kCtrlEnable : 0)); }
-
-// Superblock of the next LOAD_P2L, the next victim claimed
-int next_load(Env& env, PortLog& log, uint64_t timeout) {
-  size_t seen = log.commands.size();
-  int sb = -1;
-  env.run_until(
-      [&] {
-        for (size_t i = seen; i < log.commands.size(); i++)
-          if (log.commands[i].op == kLoadP2l) {
-            sb = (int)sb_of(log.commands[i].src);
-            return true;
-          }
-        return false;
-      },
-      timeout, "a LOAD_P2L");
-  return sb;
-}
-
 // Print what the collector shows of a victim that does not move on
 void describe_stall(Env& env, uint16_t sb) {
   env.report.halted = false;
@@ -77,18 +58,6 @@ bool wait_erase(Env& env, PortLog& log, uint16_t sb, uint64_t timeout) {
   bool done = env.run_until([&] { return log.count(kErase, sb) > 0; }, timeout, "the victim's ERASE");
   if (!done) describe_stall(env, sb);
   return done;
-}
-
-// Every copy and remap answered and every release taken
-bool wait_moves(Env& env, uint64_t timeout) {
-  return env.run_until(
-      [&] {
-        if (env.flash_outstanding()) return false;
-        for (int s = 0; s < kShards; s++)
-          if (env.remaps_pending(s)) return false;
-        return true;
-      },
-      timeout, "the copies and remaps to end");
 }
 
 // Drain the error log and look for one entry in it
@@ -612,23 +581,6 @@ void gc_erase_head(Env& env) {
   finish(env, checked);
 }
 
-// Rebuild after a reset of the collector, with some floors left out
-
-void rebuild_without_floors(Env& env, int floors) {
-  env.wait_init_done();
-  env.write_config(env.plan());
-  set_ctrl(env, reg::kCtrlHold);
-  for (uint16_t sb : env.superblocks()) {
-    uint8_t state = env.allocator_state(sb);
-    if (state == kAbsent) continue;
-    TableResult result = env.table_op(kWrite, sb, state, state == kFree ? 0 : env.expected_count(sb));
-    if (result.refused) env.report.fail("rewriting superblock %u was refused", sb);
-  }
-  env.write_head_seqs();
-  for (int s = 0; s < floors; s++) env.apb_write64(reg::floor_lo(s), env.next_seq(s) - 1);
-  set_ctrl(env, 0);
-}
-
 // Erase waits for all four floors after a reset
 
 void gc_erase_floors(Env& env) {
@@ -640,7 +592,7 @@ void gc_erase_floors(Env& env) {
   if (!env.mount(plan)) return;
   env.report.note("collector reset, three floors written");
   env.reset_collector(5);
-  rebuild_without_floors(env, 3);
+  rebuild_with_floors(env, 3);
   env.apb_expect(reg::kStatus, 0, reg::kStatusFloorsOk, "STATUS.FLOORS_OK with three floors");
 
   force(env);
@@ -884,7 +836,7 @@ void gc_floor_before_entry(Env& env) {
 
   // Reset alone with no floors, let a victim finish, then write the floors
   env.reset_collector(4);
-  rebuild_without_floors(env, 0);
+  rebuild_with_floors(env, 0);
   force(env);
   int victim = next_load(env, log, 10000);
   if (victim < 0) return;
