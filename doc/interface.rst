@@ -120,6 +120,15 @@ OK completions of two overlapping writes come in submission order. A
 PROGRAM_FAIL completion may come at any time after the command's last
 program completion, because an aborted write changes no mapping.
 
+The host may hold ``cpl_ready`` low for as long as it likes. Before a power
+failure is taken, that can hold reads whose read locks wait for the output,
+and any apply that overlaps them. Once the power failure is taken, nothing in
+the block waits for ``cpl_ready``, so the quiesce bound holds whatever the
+host does. The completions already queued at the take leave whenever
+``cpl_ready`` is high, before or after ``quiesce_done``, and a read completion
+that leaves then always carries all of its beats. Which reads still complete
+is given in the Power loss section.
+
 PPA grant
 ~~~~~~~~~
 
@@ -432,6 +441,13 @@ Read arriving while the retry buffer is full        the read and every read behi
                                                     read lock
 Stepped-aside read against overlapping writes       the read waits for as long as they keep coming,
 that keep becoming DURABLE or APPLYING              and its wait has no bound
+Read whose table read was issued before the         completes in full when the host takes its beats,
+power failure is taken                              with the mapping that its table read saw under
+                                                    its read lock, which holds all or none of each
+                                                    command's new PPAs
+Read holding a read lock at the freeze without      ended without reading the table and never
+having issued its table read                        completed. Its lock no longer holds an
+                                                    overlapping apply
 Read against a GC remap that is durable but not     either the source or the destination PPA; both
 yet applied                                         hold the same data, and the source is released
                                                     only after the remap is applied
@@ -506,10 +522,13 @@ reset, and the block quiesces in these steps:
 
 #. Freeze. The intake closes, and no new read lock, GC request, program or
    normal record starts. From here on nothing new enters the completion,
-   release or GC response outputs, except the beats of host reads whose read
-   lock request was made before the freeze, which complete as usual. Queued
-   and stepped-aside reads are never completed. Program completions are
-   accepted and dropped.
+   release or GC response outputs, except the beats of host reads whose L2P
+   table read was issued before the freeze, which complete as usual. A host
+   read that holds a read lock but has not issued its table read is ended. It
+   releases its lock without reading the table and is never completed, and
+   so is a read whose lock request was made before the freeze and granted
+   after it. Queued and stepped-aside reads are never completed either.
+   Program completions are accepted and dropped.
 #. Drain. Every record already sequenced is written and waits for its write
    responses, so no sequence number is skipped.
 #. Apply. The durable records not yet applied are written to the L2P table
@@ -530,7 +549,7 @@ The whole sequence ends within 4,096 cycles of ``power_fail_n`` falling,
 provided the memory takes every AXI request (AW, W or AR) within 2 cycles of
 its valid and returns the response of every write within 110 cycles of the
 write's last data beat and the last data beat of every read within 110 cycles
-of its address. If
+of its address, whatever ``cpl_ready`` does. If
 the journal was never started (no CTRL.INIT and no replay since reset),
 ``quiesce_done`` rises at the freeze and nothing is written. After a fatal
 AXI error ``quiesce_done`` rises once every outstanding transaction has

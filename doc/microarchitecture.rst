@@ -344,12 +344,23 @@ Register           Contents
 ``locks_held``     read locks held by the reader, 0 to 8
 =================  ==========================================================
 
-Once ``pw_freeze`` is high no lock request of either class is made. A host
-request made before the freeze can still be granted, and that read completes.
-A read denied after the freeze stays in the retry buffer, and reads still
-queued or stepped aside are not completed, because the host reissues them
-after replay. Reset empties the queue and the retry buffer with the rest of
-the reader.
+Once ``pw_freeze`` is high no lock request of either class is made, and no
+host read loads its AR. A host lock whose AR is still pending at the freeze,
+or that is granted after it, moves straight from ``ar_pend`` to
+``unlock_pend``, so its read is ended without reading and without posting
+anything. Otherwise such a lock would wait for its buffer to drain, and with
+it the host's ``cpl_ready``. A host read whose AR was loaded before the freeze
+finishes, posts its beats whenever the completion output takes them, and
+unlocks at its last data beat as usual. Prefetches that hold a lock finish as
+usual too, because they never wait for a buffer. A read denied after the
+freeze stays in the retry buffer, and reads still queued or stepped aside are
+not completed, because the host reissues them after replay. Reset empties the
+queue and the retry buffer with the rest of the reader.
+
+After the freeze every held lock is therefore in exactly one of these phases:
+AR pending (prefetches only, and an ended host read for one cycle), AR in the
+request register, reading, unlock pending, or unlock in the request
+register. None of them waits for the completion output.
 
 Power-loss controller
 ~~~~~~~~~~~~~~~~~~~~~

@@ -74,6 +74,17 @@ Test                        Cover point that must be reached, or the test fails
                             64 full slots
 ``power_apply_pause``       a power failure with 16 overlapping durable records
                             held by APPLY_PAUSE
+``power_cpl_stopped``       64 full slots, eight host reads holding read locks
+                            without translating while ``cpl_ready`` is low,
+                            and eight durable records whose applies wait for
+                            those locks; ``quiesce_done`` within 4,096 cycles
+                            with ``cpl_ready`` still low, and no completion
+                            beat or table read for the waiting reads
+``power_cpl_return``        the same, with ``cpl_ready`` back 100 cycles after
+                            the freeze; every read translated before the
+                            freeze completes in full with a mapping the model
+                            allows, the waiting reads never complete, and
+                            ``quiesce_done`` within 4,096 cycles
 ``power_ppa_reuse``         a PPA released by an overwrite, granted again once
                             the head has passed that record and mapped to
                             another LPN, then a warned and a hard cut before

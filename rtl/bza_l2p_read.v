@@ -433,13 +433,17 @@ module bza_l2p_read (
   end
 
   // Pick next AR
-  // A host read waits for its lock's buffer to drain before it reads.
+  // A host read waits for its lock's buffer to drain before it reads. After
+  // the freeze a host read that has not read yet is ended instead, so that no
+  // lock waits for the host to take completions.
   reg [ BZA_RLOCKS-1:0] ar_ok;
+  reg [ BZA_RLOCKS-1:0] read_end;
   reg [BZA_RLOCK_W-1:0] ar_pick;
   always @(*) begin
     ar_pick = {BZA_RLOCK_W{1'b0}};
     for (i = 0; i < BZA_RLOCKS; i = i + 1) begin
-      ar_ok[i] = ar_pend[i] && ((ctx_class[i] == BZA_RL_PREFETCH) || !post_busy[i]);
+      ar_ok[i] = ar_pend[i] && ((ctx_class[i] == BZA_RL_PREFETCH) || (!post_busy[i] && !pw_freeze));
+      read_end[i] = ar_pend[i] && (ctx_class[i] == BZA_RL_HOST) && pw_freeze;
     end
     for (i = BZA_RLOCKS - 1; i >= 0; i = i - 1) begin
       if (ar_ok[i]) begin
@@ -510,7 +514,9 @@ module bza_l2p_read (
         beat_count[i] <= {BZA_GROUP_W{1'b0}};
       end
     end else begin
-      ar_pend <= (ar_pend | grant_onehot) & ~((ar_load ? {{(BZA_RLOCKS - 1) {1'b0}}, 1'b1} << ar_pick : {BZA_RLOCKS{1'b0}}));
+      ar_pend <= (ar_pend | grant_onehot) & ~read_end &
+          ~((ar_load ? {{(BZA_RLOCKS - 1) {1'b0}}, 1'b1} << ar_pick : {BZA_RLOCKS{1'b0}}));
+      unlock_pend <= unlock_pend | read_end;
       if (grant_pf || grant_host) begin
         ctx_class[grant_lock]  <= grant_pf ? BZA_RL_PREFETCH : BZA_RL_HOST;
         beat_count[grant_lock] <= {BZA_GROUP_W{1'b0}};

@@ -28,9 +28,8 @@ module bza_l2p_read_release_formal (
   `include "bza_params.vh"
   `include "bza_defs.vh"
 
-  // Memory bound A and the completion port's wait
+  // Memory bound A
   parameter integer ACCEPT_BOUND = 2;
-  parameter integer CPL_WAIT = 3;
 
   // Proved memory port wait of an AR, and the range lock's
   localparam integer AR_WAIT = 3 * ACCEPT_BOUND - 1;
@@ -39,7 +38,6 @@ module bza_l2p_read_release_formal (
   // Gaps between handshakes while work is pending
   localparam integer AR_GAP = AR_WAIT + 2;
   localparam integer UNLOCK_GAP = 2 * (LOCK_WAIT + 1);
-  localparam integer POST_GAP = CPL_WAIT + 1;
 
   localparam integer CNT_W = 6;
 
@@ -160,16 +158,22 @@ module bza_l2p_read_release_formal (
   wire rl_accept = rd_rl_valid && rl_rd_ready;
   wire unlock_accept = rl_accept && rd_rl_unlock;
   logic [1:0] answer_q;
+  logic [1:0] answer_host_q;
   logic [BZA_RLOCKS-1:0] held;
+  logic [BZA_RLOCKS-1:0] held_host;
   logic [CNT_W-1:0] rl_waited;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       answer_q <= '0;
+      answer_host_q <= '0;
       held <= '0;
+      held_host <= '0;
       rl_waited <= '0;
     end else begin
       answer_q <= {answer_q[0], rl_accept && !rd_rl_unlock};
+      answer_host_q <= {answer_host_q[0], rd_rl_class == BZA_RL_HOST};
+      if (rl_rd_rsp_valid && rl_rd_rsp_grant) held_host[rl_rd_rsp_lock] <= answer_host_q[1];
       held <= (held | ((rl_rd_rsp_valid && rl_rd_rsp_grant) ? (BZA_RLOCKS'(1) << rl_rd_rsp_lock) : '0))
           & ~(unlock_accept ? (BZA_RLOCKS'(1) << rd_rl_lock) : '0);
       rl_waited <= (rd_rl_valid && !rl_rd_ready) ? rl_waited + 1'b1 : '0;
@@ -220,18 +224,7 @@ module bza_l2p_read_release_formal (
   end
 
   // Completion port
-  // The specification sets no bound here. The host and the completion arbiter
-  // are taken to accept a read beat within CPL_WAIT cycles.
-  logic [CNT_W-1:0] cpl_waited;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) cpl_waited <= '0;
-    else cpl_waited <= (rd_cpl_valid && !ca_rd_cpl_ready) ? cpl_waited + 1'b1 : '0;
-  end
-
-  always @(*) begin
-    if (rst_n && started && rd_cpl_valid && cpl_waited >= CNT_W'(CPL_WAIT)) assume (ca_rd_cpl_ready);
-  end
+  // ca_rd_cpl_ready is left free, so the host may stop taking beats forever.
 
   // Freeze is sticky
   logic frozen_q;
@@ -244,7 +237,7 @@ module bza_l2p_read_release_formal (
       request_q <= 1'b0;
       grants_after <= '0;
     end else begin
-      frozen_q <= pw_freeze;
+      frozen_q  <= pw_freeze;
       request_q <= rd_rl_valid && !rd_rl_unlock && !rl_rd_ready;
       if (frozen_q && rl_rd_rsp_valid && rl_rd_rsp_grant && !(&grants_after))
         grants_after <= grants_after + 1'b1;
@@ -258,20 +251,37 @@ module bza_l2p_read_release_formal (
   // Gaps between handshakes while work is pending
   wire ar_work = rd_ar_valid || (|u_dut.ar_ok);
   wire unlock_work = (|u_dut.unlock_pend) || (rd_rl_valid && rd_rl_unlock);
-  wire post_work = u_dut.done_valid;
   logic [CNT_W-1:0] ar_gap;
   logic [CNT_W-1:0] unlock_gap;
-  logic [CNT_W-1:0] post_gap;
+  logic [BZA_RLOCKS-1:0] buffer_wait_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ar_gap <= '0;
       unlock_gap <= '0;
-      post_gap <= '0;
+      buffer_wait_q <= '0;
     end else begin
       ar_gap <= (ar_work && !ar_take) ? ar_gap + 1'b1 : '0;
       unlock_gap <= (unlock_work && !unlock_accept) ? unlock_gap + 1'b1 : '0;
-      post_gap <= (post_work && !u_dut.post_issue) ? post_gap + 1'b1 : '0;
+      buffer_wait_q <= pw_freeze ? (u_dut.ar_pend & ~u_dut.ar_ok) : '0;
+    end
+  end
+
+  // Phase of each held lock
+  // A held lock waits for its AR, has its AR in the request register, is
+  // reading, waits for its unlock or has its unlock in the request register.
+  logic [4:0] phase[BZA_RLOCKS];
+  integer entry;
+
+  always @(*) begin
+    for (entry = 0; entry < BZA_RLOCKS; entry = entry + 1) begin
+      phase[entry] = {
+        u_dut.ar_pend[entry],
+        rd_ar_valid && rd_ar_rtag == BZA_RTAG_W'(entry),
+        open[entry],
+        u_dut.unlock_pend[entry],
+        rd_rl_valid && rd_rl_unlock && rd_rl_lock == BZA_RLOCK_W'(entry)
+      };
     end
   end
 
@@ -282,7 +292,27 @@ module bza_l2p_read_release_formal (
       assert (grants_after <= 3'd2);
       assert (ar_gap < CNT_W'(AR_GAP));
       assert (unlock_gap < CNT_W'(UNLOCK_GAP));
-      assert (post_gap < CNT_W'(POST_GAP));
+
+      // No host read is issued after the freeze, and no lock waits for its
+      // beat buffer for more than the cycle in which its read is ended
+      if (pw_freeze && u_dut.ar_load) assert (!held_host[u_dut.ar_pick]);
+      if (pw_freeze) assert ((buffer_wait_q & u_dut.ar_pend & ~u_dut.ar_ok) == '0);
+
+      // Every held lock is in exactly one phase, and a free lock in none
+      for (entry = 0; entry < BZA_RLOCKS; entry = entry + 1) begin
+        if (held[entry]) assert (phase[entry] != 0 && (phase[entry] & (phase[entry] - 1'b1)) == 0);
+        if (!held[entry]) assert (phase[entry] == '0);
+      end
+    end
+  end
+
+  // Helper invariants for the host class and the freeze
+  always @(*) begin
+    if (rst_n && started) begin
+      for (entry = 0; entry < BZA_RLOCKS; entry = entry + 1) begin
+        if (held[entry]) assert (held_host[entry] == (u_dut.ctx_class[entry] == BZA_RL_HOST));
+      end
+      if (!frozen_q) assert (buffer_wait_q == '0);
     end
   end
 
@@ -291,7 +321,6 @@ module bza_l2p_read_release_formal (
     if (rst_n && started) begin
       assert (rl_waited <= CNT_W'(LOCK_WAIT));
       assert (ar_waited <= CNT_W'(AR_WAIT));
-      assert (cpl_waited <= CNT_W'(CPL_WAIT));
       assert (rd_ar_valid ? ar_gap <= ar_waited + 1'b1 : ar_gap == '0);
       assert (unlock_gap <= rl_waited + CNT_W'(LOCK_WAIT + 2));
 
@@ -314,7 +343,7 @@ module bza_l2p_read_release_formal (
       cover (frozen_q && rl_rd_rsp_valid && rl_rd_rsp_grant);
       cover (ar_gap == CNT_W'(AR_GAP - 1));
       cover (unlock_gap == CNT_W'(UNLOCK_GAP - 1));
-      cover (post_gap == CNT_W'(POST_GAP - 1));
+      cover (frozen_q && |(u_dut.ar_pend & ~u_dut.ar_ok) && rd_cpl_valid && !ca_rd_cpl_ready);
     end
   end
 

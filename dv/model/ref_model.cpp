@@ -314,6 +314,7 @@ void RefModel::on_cpl(const CplBeat& beat, uint64_t cycle) {
     if (beat.last) {
       finish_read(*command, cycle);
       done = true;
+      if (power_failed()) reads_after_power_fail_++;
     }
   }
 
@@ -322,6 +323,20 @@ void RefModel::on_cpl(const CplBeat& beat, uint64_t cycle) {
     command->cpl_cycle = cycle;
     by_tag_.erase(beat.tag);
   }
+}
+
+// Power failure
+
+void RefModel::on_power_fail(uint64_t cycle) {
+  if (!power_failed()) power_fail_cycle_ = cycle;
+}
+
+void RefModel::check_reads_after_power_fail() {
+  if (!open_read_) return;
+  uint32_t offset = open_read_->desc.lpn & (kChunkMus - 1);
+  uint32_t groups = ((offset + open_read_->desc.count - 1) >> 2) - (offset >> 2) + 1;
+  report_.fail("read tag 0x%04x stopped after %u of %u beats following the power failure at %" PRIu64,
+               open_read_->desc.tag, open_read_->next_group, groups, power_fail_cycle_);
 }
 
 uint32_t RefModel::value_at(uint32_t lpn, uint64_t prefix) const {
@@ -499,7 +514,10 @@ void RefModel::on_gc_req(const GcReq& req, uint64_t cycle) {
   entry.accept_cycle = cycle;
   entry.error = req.src == req.dst || req.src == kPpaNone || req.dst == kPpaNone;
   if (!entry.error) {
-    if (ledger_.count(req.dst)) report_.fail("testbench offered GC destination 0x%08x twice", req.dst);
+    // A released PPA may come back as a destination once its superblock is erased
+    auto held = ledger_.find(req.dst);
+    if (held != ledger_.end() && held->second.state != PpaState::kReleased)
+      report_.fail("testbench offered GC destination 0x%08x while %s", req.dst, ppa_state_name(held->second.state));
     ledger_[req.dst] = PpaEntry{PpaState::kGcHeld, nullptr, -1};
   }
   gc_[req.tag] = entry;

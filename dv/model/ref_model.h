@@ -154,6 +154,15 @@ class RefModel {
   void on_l2p_write(uint32_t lpn, uint32_t value, uint64_t aw_cycle, uint64_t cycle);
   void on_read_error_injected() { read_errors_allowed++; }
 
+  // Power failure
+  // A host read accepted before the power failure either completes in full,
+  // under the same rules as before it, or is never completed. A read ended at
+  // the freeze sends no beat, so no read may stop part way.
+  void on_power_fail(uint64_t cycle);
+  bool power_failed() const { return power_fail_cycle_ != UINT64_MAX; }
+  void check_reads_after_power_fail();
+  size_t reads_completed_after_power_fail() const { return reads_after_power_fail_; }
+
   // State queries
   bool busy() const;
   bool drained() const;
@@ -225,6 +234,8 @@ class RefModel {
   std::deque<ExpectedRelease> releases_;
   std::map<uint8_t, GcEntry> gc_;
   Command* open_read_ = nullptr;
+  uint64_t power_fail_cycle_ = UINT64_MAX;
+  size_t reads_after_power_fail_ = 0;
 };
 
 }  // namespace bza

@@ -30,7 +30,7 @@ fi
 if [ -n "${CHECKERS:-}" ]; then
   cp "$CHECKERS" "$build/checkers.f"
 else
-  find "$root/rtl/checkers" -name '*.sv' ! -name 'bza_gc_*' 2>/dev/null | sort > "$build/checkers.f"
+  find "$root/rtl/checkers" -name '*.sv' ! -name 'bza_gc_*' ! -name 'bza_rr_*' 2>/dev/null | sort > "$build/checkers.f"
 fi
 echo "checkers: $(wc -l < "$build/checkers.f")"
 

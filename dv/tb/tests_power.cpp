@@ -391,6 +391,7 @@ void PowerHarness::on_cycle() {
     env.power_good = false;
     env.quiesce_allowed = true;
     env.summary_may_use_reserve = true;
+    env.model->on_power_fail(env.cycle);
     falling_ = true;
     fall_cycle = env.cycle;
     quiesce_cycle = 0;
@@ -1748,6 +1749,165 @@ void test_power_quiesce_bound(Env& env) {
   if (worst > kHoldUp) env.report.fail("quiesce bound missed: %" PRIu64 " cycles", worst);
 }
 
+// Reads that hold read locks over records waiting to be applied, with the
+// completion output stopped, at full load
+
+struct StoppedOutput {
+  std::vector<const Command*> writes;
+  std::vector<const Command*> finished;
+  std::vector<const Command*> waiting;
+  uint64_t stopped_at = 0;
+};
+
+// Table reads of one host read's range issued after it was accepted
+int table_reads_of(Env& env, const Command* read) {
+  uint64_t addr = env.l2p_base + 4ull * (read->desc.lpn & ~3u);
+  int count = 0;
+  for (const ReadBurst& burst : env.dram.read_log)
+    if (burst.addr == addr && burst.ar_cycle >= read->accept_cycle) count++;
+  return count;
+}
+
+bool setup_stopped_output(Env& env, PowerHarness& harness, StoppedOutput* setup) {
+  harness.start(80, true);
+  harness.checkpoints_enabled = false;
+  env.watchdog_enabled = false;
+  env.flash.latency_min = 200;
+  env.flash.latency_max = 2000;
+
+  // Fill 56 slots with writes whose programs never finish
+  for (int i = 0; i < 56; i++) {
+    Desc desc = write_desc(env, env.chunks[16 + i], 0, 32);
+    env.flash.latency_by_htag[desc.tag] = {10000000, 10000000};
+    env.host.push(desc);
+  }
+  env.run_until([&] { return env.host.queued() == 0 && env.flash.outstanding() == 56u * 32; }, 80000,
+                "56 slots programming");
+
+  // Take the last 8 slots with writes that finish after the reads start
+  std::vector<uint16_t> tags;
+  for (int i = 0; i < 8; i++) {
+    Desc desc = write_desc(env, env.chunks[i], 0, 32);
+    env.flash.latency_by_htag[desc.tag] = {600, 700};
+    env.host.push(desc);
+    tags.push_back(desc.tag);
+  }
+  env.run_until([&] { return env.host.queued() == 0 && reg::status_slots(env.apb_read(reg::kStatus)) == 64; }, 20000,
+                "64 slots");
+  if (!env.ok()) return false;
+  for (uint16_t tag : tags) setup->writes.push_back(env.model->by_tag(tag));
+
+  // Stop taking completions and read 16 chunks. The first eight reads, of
+  // chunks that no write touches, fill the beat buffers, and the next eight,
+  // of the written chunks, are granted locks behind them.
+  env.host.cpl_backpressure = 1.0;
+  setup->stopped_at = env.cycle;
+  tags.clear();
+  for (int i = 0; i < 16; i++) {
+    Desc desc = env.range_desc(true, env.chunks[(i + 8) % 16], 0, 32);
+    env.host.push(desc);
+    tags.push_back(desc.tag);
+  }
+  env.run_until([&] { return env.host.queued() == 0; }, 20000, "the reads to be taken");
+  if (!env.ok()) return false;
+  std::vector<const Command*> reads;
+  for (uint16_t tag : tags) reads.push_back(env.model->by_tag(tag));
+
+  // Wait until every write is durable and its apply is held by a waiting read
+  auto committed = [&] {
+    return std::all_of(setup->writes.begin(), setup->writes.end(), [](const Command* c) { return c->committed; });
+  };
+  env.run_until([&] { return committed() && reg::status_backlog(env.apb_read(reg::kStatus)) == 8; }, 40000,
+                "8 durable writes held from applying");
+  env.run(300);
+  if (!env.ok()) return false;
+  uint32_t status = env.apb_read(reg::kStatus);
+  if (reg::status_slots(status) != 64 || reg::status_backlog(status) != 8)
+    env.report.fail("before the power failure STATUS 0x%08x, expected 64 slots and 8 records held from applying",
+                    status);
+  for (const Command* read : reads) {
+    if (read->completed) env.report.fail("read tag 0x%04x completed with cpl_ready low", read->desc.tag);
+    (table_reads_of(env, read) ? setup->finished : setup->waiting).push_back(read);
+  }
+  env.report.note("completions stopped %" PRIu64 " cycles before the power failure: %zu reads translated, %zu reads "
+                  "hold locks without translating",
+                  env.cycle - setup->stopped_at, setup->finished.size(), setup->waiting.size());
+  if (setup->finished.size() != 8 || setup->waiting.size() != 8)
+    env.report.fail("expected 8 translated reads and 8 reads waiting for their beat buffers");
+  return env.ok();
+}
+
+// Check what the host sees for the reads after the power failure
+void check_stopped_reads(Env& env, const StoppedOutput& setup, bool output_back) {
+  for (const Command* read : setup.waiting) {
+    if (table_reads_of(env, read) != 0)
+      env.report.fail("read tag 0x%04x read the table after the power failure", read->desc.tag);
+    if (read->completed || read->next_group != 0)
+      env.report.fail("read tag 0x%04x ended at the freeze sent %u completion beats", read->desc.tag,
+                      read->next_group);
+  }
+  if (!output_back) return;
+  env.model->check_reads_after_power_fail();
+  for (const Command* read : setup.finished)
+    if (!read->completed) env.report.fail("translated read tag 0x%04x never completed", read->desc.tag);
+  for (const Command* write : setup.writes)
+    if (!write->completed) env.report.fail("durable write tag 0x%04x never completed", write->desc.tag);
+  env.report.note("%zu reads completed after the power failure, %zu never completed",
+                  env.model->reads_completed_after_power_fail(), setup.waiting.size());
+}
+
+void report_stopped_quiesce(Env& env, PowerHarness& harness, const char* what) {
+  uint64_t latency = harness.quiesce_cycle ? harness.quiesce_cycle - harness.fall_cycle : kHoldUp + 1;
+  bool met = harness.quiesce_cycle != 0 && latency <= kHoldUp;
+  printf("TARGET quiesce %s: power_fail_n to quiesce_done within 4096 cycles with 64 slots of 32 entries required "
+         "(100-cycle DRAM latency, 25%% backpressure); measured %" PRIu64 " cycles: %s\n",
+         what, latency, met ? "met" : "MISSED");
+  if (!met) env.report.fail("quiesce bound missed %s", what);
+}
+
+// The host stops taking completions before power_fail_n falls and never
+// takes one again
+
+void test_power_cpl_stopped(Env& env) {
+  PowerHarness harness(env);
+  StoppedOutput setup;
+  if (!setup_stopped_output(env, harness, &setup)) return;
+  harness.arm_cut(CutKind::kWarned, env.cycle + 1, Tear::kKeepArrived);
+  env.run(2);
+  harness.finish_warned_cut([&] {
+    env.run(500);
+    check_stopped_reads(env, setup, false);
+    if (!env.top->cpl_valid) env.report.fail("cpl_valid low with completions held back");
+  });
+  report_stopped_quiesce(env, harness, "with the completion output stopped");
+  harness.recover(false);
+  print_stats(env, harness.stats);
+}
+
+// The host takes completions again shortly after the freeze
+
+void test_power_cpl_return(Env& env) {
+  PowerHarness harness(env);
+  StoppedOutput setup;
+  if (!setup_stopped_output(env, harness, &setup)) return;
+  harness.arm_cut(CutKind::kWarned, env.cycle + 1, Tear::kKeepArrived);
+  env.run(2 + BZA_DEBOUNCE_RESET + 100);
+  env.host.cpl_backpressure = 0.25;
+  harness.finish_warned_cut([&] {
+    uint64_t quiet_since = env.cycle;
+    env.run_until(
+        [&] {
+          if (env.top->cpl_valid) quiet_since = env.cycle;
+          return env.cycle > quiet_since + 500;
+        },
+        20000, "the completion output to drain");
+    check_stopped_reads(env, setup, true);
+  });
+  report_stopped_quiesce(env, harness, "with the completion output back after the freeze");
+  harness.recover(false);
+  print_stats(env, harness.stats);
+}
+
 // Review case R-1: a released PPA granted again once the head has passed its record
 
 void test_power_ppa_reuse(Env& env) {
@@ -1962,6 +2122,8 @@ TestRegistrar register_apply_pause("power_apply_pause", test_power_apply_pause);
 TestRegistrar register_reset_replay("power_reset_replay", test_power_reset_replay);
 TestRegistrar register_reset_quiesce("power_reset_quiesce", test_power_reset_quiesce);
 TestRegistrar register_quiesce_bound("power_quiesce_bound", test_power_quiesce_bound);
+TestRegistrar register_cpl_stopped("power_cpl_stopped", test_power_cpl_stopped);
+TestRegistrar register_cpl_return("power_cpl_return", test_power_cpl_return);
 TestRegistrar register_ppa_reuse("power_ppa_reuse", test_power_ppa_reuse);
 }  // namespace
 

@@ -51,6 +51,9 @@ module bza_l2p_read_chk (
     step_aside,
     retry_granted,
     ar_ok,
+    ar_pend,
+    ar_load,
+    ar_pick,
     unlock_pend,
     done_valid,
     post_issue,
@@ -111,6 +114,9 @@ module bza_l2p_read_chk (
   input logic step_aside;
   input logic retry_granted;
   input logic [BZA_RLOCKS-1:0] ar_ok;
+  input logic [BZA_RLOCKS-1:0] ar_pend;
+  input logic ar_load;
+  input logic [BZA_RLOCK_W-1:0] ar_pick;
   input logic [BZA_RLOCKS-1:0] unlock_pend;
   input logic done_valid;
   input logic post_issue;
@@ -297,7 +303,7 @@ module bza_l2p_read_chk (
   // Read locks after the freeze
   // At most the host and the prefetch request made before the freeze are
   // granted after it. Each held lock then moves on at every cycle that the
-  // port, the range lock or the completion output allows.
+  // port or the range lock allows, whatever the completion output does.
   logic frozen_q;
   int   grants_after_freeze;
   always_ff @(posedge clk or negedge rst_n) begin
@@ -315,6 +321,27 @@ module bza_l2p_read_chk (
   assert property (@(posedge clk) disable iff (!rst_n) grants_after_freeze <= 2)
   else $error("%0d read locks granted after the freeze", grants_after_freeze);
 
+  // Track which held locks are host reads
+  logic [BZA_RLOCKS-1:0] held_host;
+  logic [BZA_RLOCKS-1:0] buffer_wait_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_host <= '0;
+      buffer_wait_q <= '0;
+    end else begin
+      if (rl_rd_rsp_valid && rl_rd_rsp_grant) held_host[rl_rd_rsp_lock] <= grant_host;
+      buffer_wait_q <= pw_freeze ? (ar_pend & ~ar_ok) : '0;
+    end
+  end
+
+  no_host_read_in_freeze :
+  assert property (@(posedge clk) disable iff (!rst_n) pw_freeze && ar_load |-> !held_host[ar_pick])
+  else $error("host read of lock %0d issued after the freeze", ar_pick);
+
+  no_buffer_wait_in_freeze :
+  assert property (@(posedge clk) disable iff (!rst_n) pw_freeze |-> (buffer_wait_q & ar_pend & ~ar_ok) == '0)
+  else $error("read lock waits for its beat buffer after the freeze");
+
   ar_issued_at_once :
   assert property (@(posedge clk) disable iff (!rst_n) (|ar_ok) && !rd_ar_valid |=> rd_ar_valid)
   else $error("read AR ready to issue but not raised");
@@ -325,10 +352,10 @@ module bza_l2p_read_chk (
   else $error("read unlock pending but not requested");
 
   // Gaps between handshakes while work is pending
-  // These are the bounds proved for the reader, judged only while the port
-  // takes the AR within 3A - 1 cycles, the range lock takes a request within
-  // 2 and the completion output takes a beat within P. A gap in which a
-  // neighbour was slower is skipped.
+  // The AR and unlock gaps are the bounds proved for the reader, judged only
+  // while the port takes the AR within 3A - 1 cycles and the range lock takes
+  // a request within 2. The posting gap is judged while the completion output
+  // takes a beat within P. A gap in which a neighbour was slower is skipped.
   localparam int ACCEPT_BOUND = 8;
   localparam int COMPLETION_WAIT = 3;
   localparam int AR_WAIT = 3 * ACCEPT_BOUND - 1;
@@ -393,6 +420,8 @@ module bza_l2p_read_chk (
   cover property (@(posedge clk) disable iff (!rst_n) grant_host && !host_from_retry && |retry_valid);
   c_retry_full_reads_wait :
   cover property (@(posedge clk) disable iff (!rst_n) &retry_valid && host_valid);
+  c_read_ended_in_freeze :
+  cover property (@(posedge clk) disable iff (!rst_n) pw_freeze && |(ar_pend & ~ar_ok));
 
   /* verilator lint_on SYNCASYNCNET */
 

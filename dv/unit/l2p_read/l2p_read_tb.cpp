@@ -121,6 +121,7 @@ class Bench {
     case_retry_on_clear();
     case_lock_exhaustion();
     case_freeze_waiting();
+    case_freeze_output_stopped();
     case_reset_waiting();
     if (!report_.stopped()) run_random(cycles);
     return report_.failed() ? 1 : 0;
@@ -142,6 +143,8 @@ class Bench {
   bool random_blocks_ = false;
   bool stall_window_ = false;
   bool mem_hold_ = false;
+  bool cpl_stop_ = false;
+  uint64_t random_start_ = 0;
   int deny_percent_ = 0;
 
   // Sources
@@ -195,6 +198,9 @@ class Bench {
   std::map<uint32_t, uint64_t> granted_at_;
   std::map<uint32_t, uint64_t> done_at_;
   int64_t asked_tag_ = -1;
+  std::set<uint32_t> ended_;
+  bool last_ar_valid_ = false;
+  bool last_ar_taken_ = false;
 
   int prefetches_done_ = 0;
   int reads_done_ = 0;
@@ -274,6 +280,8 @@ class Bench {
     open_reads_.clear();
     last_req_valid_ = false;
     last_req_taken_ = false;
+    last_ar_valid_ = false;
+    last_ar_taken_ = false;
     freeze_seen_ = false;
   }
 
@@ -424,8 +432,10 @@ class Bench {
 
     // Stall the completion port for a while in every window of the random run,
     // so finished reads wait in the buffer while their locks are granted again.
-    uint64_t phase = report_.cycle % 8000;
-    cpl_ready_ = (stall_window_ && phase >= 2000 && phase < 2500) ? false : chance(70);
+    // The second stall runs into the freeze.
+    uint64_t phase = (report_.cycle - random_start_) % 8000;
+    bool stalled = stall_window_ && ((phase >= 2000 && phase < 2500) || (phase >= 5900 && phase < 6300));
+    cpl_ready_ = (stalled || cpl_stop_) ? false : chance(70);
     dut_->ca_rd_cpl_ready = cpl_ready_;
   }
 
@@ -517,6 +527,8 @@ class Bench {
   }
 
   void sample() {
+    bool freeze_before = freeze_seen_;
+
     // Lock requests and unlocks
     bool new_request = dut_->rd_rl_valid && !dut_->rd_rl_unlock && (!last_req_valid_ || last_req_taken_);
     if (new_request && freeze_seen_) report_.fail("lock request started during a freeze");
@@ -565,7 +577,14 @@ class Bench {
           int groups = j.range.last_group() - j.range.first_group() + 1;
           if (j.host != (dut_->rd_rl_class == 0))
             report_.fail("unlock of lock %d has the wrong class", lock);
-          if (j.beats_seen != groups) report_.fail("lock %d unlocked before its last beat", lock);
+          if (j.host && !lock_read_[lock]) {
+            // A host read that had not read at the freeze is ended
+            if (!freeze_seen_) report_.fail("host read tag %u unlocked without reading and no freeze", j.tag);
+            open_reads_.erase(j.order);
+            ended_.insert(j.tag);
+          } else if (j.beats_seen != groups) {
+            report_.fail("lock %d unlocked before its last beat", lock);
+          }
           if (!j.host) {
             if (dut_->rd_rl_slot != j.slot)
               report_.fail("prefetch unlock names slot %d, expected %d", dut_->rd_rl_slot, j.slot);
@@ -595,6 +614,13 @@ class Bench {
     }
 
     // AR requests
+    // A new AR is loaded in the cycle before it shows, and a host read is not
+    // loaded while the freeze is high.
+    bool new_ar = dut_->rd_ar_valid && (!last_ar_valid_ || last_ar_taken_);
+    if (new_ar && freeze_before && dut_->rd_ar_rtag < kLocks && lock_job_[dut_->rd_ar_rtag].host)
+      report_.fail("host read tag %u issued its AR after the freeze", lock_job_[dut_->rd_ar_rtag].tag);
+    last_ar_valid_ = dut_->rd_ar_valid;
+    last_ar_taken_ = ar_ready_;
     if (dut_->rd_ar_valid && ar_ready_) {
       int lock = dut_->rd_ar_rtag;
       if (lock >= kLocks || !lock_held_[lock] || lock_read_[lock]) {
@@ -714,8 +740,10 @@ class Bench {
     random_blocks_ = false;
     stall_window_ = false;
     mem_hold_ = false;
+    cpl_stop_ = false;
     freeze_ = false;
     stop_new_ = false;
+    ended_.clear();
     deny_percent_ = 0;
     blocked_.clear();
     script_.clear();
@@ -877,6 +905,56 @@ class Bench {
     expect_idle("freeze");
   }
 
+  // With the completion output stopped, the freeze ends the reads that wait
+  // for their lock's beat buffer, and the finished reads leave once it returns
+  void case_freeze_output_stopped() {
+    begin_case("freeze with the completion output stopped");
+    cpl_stop_ = true;
+    uint32_t chunk = 1000 + rng_() % 50;
+    std::vector<uint32_t> finished;
+    std::vector<uint32_t> waiting;
+    for (int i = 0; i < kLocks; i++) finished.push_back(offer(range_in(chunk + i, 0, 32)));
+    if (!wait_for([&] { return cpl_expect_.size() == size_t(kLocks); }, 3000))
+      report_.fail("output stopped: %zu of %d reads finished", cpl_expect_.size(), kLocks);
+
+    // Grant every lock again to reads that wait for the buffers
+    for (int i = 0; i < kLocks; i++) waiting.push_back(offer(range_in(chunk + kLocks + i, 0, 32)));
+    auto all_granted = [&] {
+      return std::all_of(waiting.begin(), waiting.end(), [&](uint32_t t) { return granted_at_.count(t) != 0; });
+    };
+    if (!wait_for(all_granted, 3000)) report_.fail("output stopped: waiting reads not granted");
+    uint32_t queued = offer(range_in(chunk + 2 * kLocks, 0, 8));
+    for (int n = 0; n < 200; n++) step();
+    if (!free_locks().empty()) report_.fail("output stopped: %zu locks free before the freeze", free_locks().size());
+
+    // Freeze and count the cycles until every lock is free
+    freeze_ = true;
+    uint64_t frozen_at = report_.cycle;
+    if (!wait_for([&] { return free_locks().size() == size_t(kLocks); }, 400)) {
+      report_.fail("output stopped: %zu locks still held 400 cycles after the freeze", kLocks - free_locks().size());
+    } else {
+      report_.note("output stopped: every lock free %llu cycles after the freeze",
+                   (unsigned long long)(report_.cycle - frozen_at));
+    }
+    for (uint32_t t : waiting)
+      if (!ended_.count(t)) report_.fail("output stopped: read %u was not ended at the freeze", t);
+
+    // Let the output run again
+    cpl_stop_ = false;
+    if (!wait_for([&] { return all_done(finished); }, 2000)) report_.fail("output stopped: finished reads not posted");
+    for (int n = 0; n < 500; n++) step();
+    for (uint32_t t : waiting)
+      if (done(t)) report_.fail("output stopped: ended read %u completed", t);
+    if (done(queued)) report_.fail("output stopped: queued read %u completed after the freeze", queued);
+    if (!cpl_expect_.empty()) report_.fail("output stopped: %zu completions not posted", cpl_expect_.size());
+    freeze_ = false;
+    reset(2);
+    std::vector<uint32_t> after;
+    for (int i = 0; i < 4; i++) after.push_back(offer(range_in(chunk, 8 * i, 8)));
+    if (!wait_for([&] { return all_done(after); }, 2000)) report_.fail("output stopped: reads after reset lost");
+    expect_idle("output stopped");
+  }
+
   // Reset empties the retry buffer in mid-traffic
   void case_reset_waiting() {
     begin_case("reset with reads waiting");
@@ -906,6 +984,7 @@ class Bench {
     deny_percent_ = 10;
     prefetches_done_ = reads_done_ = error_reads_ = cpl_beats_ = denials_ = 0;
     retries_granted_ = passes_ = full_cycles_ = 0;
+    random_start_ = report_.cycle;
     for (uint64_t n = 0; n < cycles && !report_.stopped(); n++) {
       uint64_t phase = n % 8000;
       freeze_ = (phase >= 6000 && phase < 6600);
@@ -921,8 +1000,9 @@ class Bench {
     report_.note("%d prefetches and %d host reads checked (%d with errors), %d denials", prefetches_done_, reads_done_,
                  error_reads_, denials_);
     report_.note("%d reads stepped aside, %d retries granted, %d reads passed a stepped-aside read, "
-                 "%d cycles with the buffer full",
-                 step_asides_, retries_granted_, passes_, full_cycles_);
+                 "%d cycles with the buffer full, %zu reads ended at a freeze",
+                 step_asides_, retries_granted_, passes_, full_cycles_, ended_.size());
+    if (ended_.empty()) report_.fail("no read was ended at a freeze");
     if (prefetches_done_ < 300 || reads_done_ < 300) report_.fail("too little traffic finished");
     if (error_reads_ == 0 || denials_ == 0) report_.fail("errors or denials not exercised");
     if (step_asides_ == 0 || retries_granted_ == 0 || passes_ == 0 || full_cycles_ == 0)
