@@ -208,9 +208,15 @@ type and these registers as they stand in that cycle: the page type's
 LLR table row and DELTA1 to DELTA3, HARD_MAG, OFFSET, HARD_ITER, SOFT_ITER,
 SOFT_READS, RETRY_MAX and RETRY_STEPS. A later register write applies to later
 requests only, so one soft set never mixes two settings. The retry table is
-not copied. A command carries the offsets that the table holds in the cycle
-the command is issued. A history update in the same cycle as the copy is not
-seen by the copy.
+not copied. A command carries the offsets that the table held when the
+command was formed, at least one cycle before it is offered, and a command
+that waits on the port keeps them. A table write therefore reaches the
+commands formed after it. Because the commands of a soft set read the best
+step's offsets one at a time, a rewrite of that step during the set moves the
+rest of the set, so you should rewrite a page type's table only while no job
+of that page type is in its soft phase. A request taken in the same cycle as a register
+write copies the old value, and a history update in the same cycle as the copy
+is not seen by the copy.
 
 Hard phase
 ~~~~~~~~~~
@@ -243,8 +249,9 @@ UNCORRECTABLE if the request had NO_SOFT or its SOFT_READS is 0. Otherwise it
 issues a soft set of SOFT_READS reads at the best step's offsets, with read
 indexes 0 to SOFT_READS - 1, in index order. Read ``r`` shifts all four
 offsets of the best step by the same amount: 0, +DELTA1, -DELTA1, +DELTA2,
--DELTA2, +DELTA3, -DELTA3 for ``r`` = 0 to 6, using the job's DELTA values. A
-shifted offset is saturated to -128 and 127. All commands of a set may be
+-DELTA2, +DELTA3, -DELTA3 for ``r`` = 0 to 6, using the job's DELTA values,
+which are unsigned (0 to 127). A shifted offset is saturated to -128 and 127.
+A job without a hard read reads its soft set at step 0's offsets. All commands of a set may be
 outstanding at once.
 
 For every bit the soft count is the number of the set's reads that sensed 1
@@ -268,20 +275,27 @@ READ_FAIL      the best step                 none
 =============  ============================  ===================================
 
 A read ends its job with READ_FAIL when its burst ends with status FAIL or has
-the wrong length (see Errors). In a soft set, the job ends only once every
-other read of the set has been answered, and the set is not decoded.
+the wrong length (see Errors). A failed read does not stop its soft set:
+every command of the set is still issued, the job ends only once every read of
+the set has been answered, and the set is not decoded. A job
+with no hard read and no soft set ends at once with UNCORRECTABLE, 0 reads and
+step 0. ``res_iterations`` is the iterations of the job's last decode of any
+kind, and 0 when it had none.
 
 History
 ~~~~~~~
 
 The history table holds a 4-bit step for each of the 256 pairs of die and
-page type, entry ``4 die + page``. A job writes it when it ends with a
-success, in the same order as the results leave. Two jobs of one die and page
-type that both succeed therefore leave the step of the job whose result leaves
-later. Firmware reads and writes entries through HIST_ADDR and HIST_DATA and
-clears the whole table with CTRL.HIST_CLEAR. A firmware write or clear in the
-same cycle as a job's update of the same entry leaves either value, so that
-order is free.
+page type, entry ``4 die + page``. A job writes it one cycle after its
+successful verdict, before its result leaves, and the writes of two jobs come
+in the order of their results. Two jobs of one die and page type that both
+succeed therefore leave the step of the job whose result leaves later. A soft
+success whose best step is 0 (a job with no hard read) writes 0, which
+clears the entry: such a job did not read at the entry's step, and the
+default level is what decoded. Firmware reads
+and writes entries through HIST_ADDR and HIST_DATA and clears the whole table
+with CTRL.HIST_CLEAR. A firmware write or clear in the same cycle as a job's
+update of the same entry wins over the update.
 
 Two jobs may read the same codeword at once. They run independently, each
 with its own reads and decodes, and the order of their results is free.
@@ -369,16 +383,21 @@ outstanding (stray)                   CNT_STRAY_BEATS, and a stray beat with
 Stray before ``fl_idle`` is first     taken and dropped, and a beat with
 seen after reset                      ``rd_last`` counts in CNT_RESET_BURSTS.
                                       Nothing is logged
-Last beat with status FAIL            the read fails: logged (READ_FAIL at the
-                                      end of the job), job ends READ_FAIL
-``rd_last`` before the 72nd beat      the read fails (LENGTH logged with the
-                                      beats received), job ends READ_FAIL
+Last beat with status FAIL, at or     the read fails and the job ends READ_FAIL,
+before the 72nd beat                  whatever the burst's length. No LENGTH
+                                      entry is logged
+``rd_last`` with PASS before the      the read fails (LENGTH logged with the
+72nd beat                             beats received), job ends READ_FAIL
 72nd beat without ``rd_last``         the read fails (LENGTH logged, 72
-                                      beats). Later beats of the tag are taken
+                                      beats), whatever the status of later
+                                      beats. Later beats of the tag are taken
                                       and dropped without a log or count until
                                       a beat with ``rd_last`` or until
                                       ``fl_idle`` is high, and only then is the
-                                      read answered
+                                      read answered. While a read drains, no
+                                      new command is formed, so that the
+                                      flash sequencer runs out of work and
+                                      raises ``fl_idle``
 Decode fails and no read is left      job ends UNCORRECTABLE, logged
 ====================================  ==========================================
 
@@ -407,7 +426,8 @@ Offset       Name                 Access  Fields (reset value)
 0x00C        RETRY_STEPS          RW      [4:0] (16); 0 or above 16 is refused
 0x010        RETRY_MAX            RW      [3:0] (15)
 0x014        SOFT_READS           RW      [2:0] (7); a value other than 0, 3, 5 or 7
-                                          is refused
+                                          is refused, and so is a value that
+                                          breaks the LLR rule below
 0x018        HARD_MAG             RW      [3:0] (8); 0 is refused
 0x01C        OFFSET               RW      [1:0] (1)
 0x020        ITER                 RW      [4:0] HARD_ITER (10), [12:8] SOFT_ITER (20);
@@ -426,7 +446,9 @@ Offset       Name                 Access  Fields (reset value)
 0x0A0+8p     LLR_LO[p]            RW      page type p: LLR of count n in bits
                                           ``8n + 4`` to ``8n``, n = 0 to 3
 0x0A4+8p     LLR_HI[p]            RW      the same for counts 4 to 7, n - 4 in place
-                                          of n; an LLR of -16 is refused
+                                          of n; in either register a write that
+                                          would leave an LLR of -16, or break the
+                                          LLR rule below, is refused
 0x100        CNT_REQUESTS         RO      requests taken
 0x104        CNT_READS            RO      read commands issued
 0x108        CNT_RETRY_OK         RO      results RETRY_OK
@@ -443,24 +465,36 @@ Offset       Name                 Access  Fields (reset value)
 +4s                                       bits ``8k + 7`` to ``8k`` (see below)
 ===========  ===================  ======  =================================================
 
-The LLR rows reset to +12, +7, +4, +1, -1, -4, -7, -12 for counts 0 to 7.
+The LLR rows reset to +12, +7, +4, +1, -1, -4, -7, -12 for counts 0 to 7,
+which suits SOFT_READS = 7. For 3 or 5 reads you must write a row for that
+range of counts first (for example +12, +4, -4, -12 for counts 0 to 3), and
+then SOFT_READS. A row that gives every count the same sign would make the
+decoder converge on an all-zero or all-one word and report it as corrected,
+so the block keeps the LLR rule: while SOFT_READS is not 0, entry 0 of every
+page type's row must be positive and entry SOFT_READS negative. A write of
+SOFT_READS, LLR_LO or LLR_HI that would break the rule is refused.
 Every offset of retry step ``s`` resets to 0 for step 0, ``-4 (s + 1) / 2``
 for an odd step and ``+4 s / 2`` for an even step, so the steps walk -4, +4,
 -8, +8 and so on to -32 at step 15.
 
 The counters are 32 bits, wrap, and clear on CTRL.CLEAR_COUNTERS. They read 0
-in the cycle after the clear. The result counters and CNT_CORRECTED count when
+in the cycle after the clear. A counter includes an event at most 3 cycles
+after it, and a clear drops the events of its own cycle and of up to 2 cycles
+before it. The result counters and CNT_CORRECTED count when
 a result is taken, CNT_DECODES and CNT_ITERATIONS when a decode ends, and
-CNT_HISTORY_HITS when a request is taken. STATUS.IDLE is high while no job is
+CNT_HISTORY_HITS when a request is taken whose job will use its history
+step first (an entry that is not 0, below RETRY_STEPS, with RETRY_MAX at
+least 1). STATUS.IDLE is high while no job is
 in use. STATUS.FL_SEEN is set at the first clock edge after reset at which
 ``fl_idle`` is high. IRQ_STATUS bits are set by their event (bit 2 and bit 3
 when such a result is taken) and cleared by writing 1, and an event in the
 same cycle as the write of 1 leaves the bit set. ``irq`` is high while any bit
 is set in both IRQ_STATUS and IRQ_ENABLE.
 
-HIST_DATA reads the entry at HIST_ADDR as it stands. A job's update of an
-entry is visible to a read of HIST_DATA in the cycle after the job's result is
-taken. CTRL.HIST_CLEAR sets all 256 entries to 0 in one cycle.
+HIST_DATA reads the entry at HIST_ADDR as it stands, so a read right after a
+write of HIST_ADDR sees the new entry. A job's update of an entry is visible
+to HIST_DATA no later than the cycle after the job's result is taken.
+CTRL.HIST_CLEAR sets all 256 entries to 0 at the end of its access.
 
 Error log
 ~~~~~~~~~
@@ -470,15 +504,17 @@ ERRLOG_HEAD0 and ERRLOG_HEAD1 and removes it with ERRLOG_POP. Each new entry
 sets IRQ bit 0. When the log is full a new entry is dropped, and
 ERRLOG_STATUS.OVERFLOW and IRQ bit 1 are set. An entry is visible in
 ERRLOG_STATUS at most 8 cycles after its cause. Errors of one cycle may be
-logged in any order.
+logged in any order. A new entry in the same cycle as the pop of a full log
+is dropped, and an overflow in the same cycle as the write that clears
+OVERFLOW leaves it set.
 
 ====  ===================  ==================================================
 Code  Name                 Detail
 ====  ===================  ==================================================
 1     STRAY                [6:0] tag
 2     LENGTH               [6:0] tag, [14:8] beats received (1 to 72)
-3     READ_FAIL            [3:0] job, [31:16] host tag; logged when the
-                           result is taken
+3     READ_FAIL            [3:0] job, [31:16] host tag; logged for every
+                           READ_FAIL result when it is taken
 4     UNCORRECTABLE        [3:0] job, [31:16] host tag; logged when the
                            result is taken
 ====  ===================  ==================================================
@@ -520,7 +556,11 @@ the data and result outputs:
   uncorrected on the Gaussian cell model of the verification plan at the
   noise level where the center read's raw bit error rate is 0.7%.
 
-A job therefore ends within ``RETRY_MAX (L + 200 + 480 HARD_ITER) + L + 200 +
-480 SOFT_ITER + 100`` cycles of its request when it has the decoder to itself
-and the flash answers within ``L`` cycles. With other jobs queued for the
-decoder, each decode ahead of it adds at most ``480 x 31 + 64`` cycles.
+A job therefore ends within ``RETRY_MAX (L + 16 + 200 + 480 HARD_ITER) + L +
+16 + 165 SOFT_READS + 200 + 480 SOFT_ITER + 100`` cycles of its request when
+it has the decoder and the outputs to itself, the outputs are ready, and the
+flash sends the first beat of every read within ``L`` cycles of its command
+and the rest at one beat per cycle per burst. The term ``165 SOFT_READS``
+is the soft set's 72 beats a read taken at the floor of 7 beats in 16 cycles.
+With other jobs queued for the decoder, each decode ahead of it adds at most
+``480 x 31 + 64`` cycles.

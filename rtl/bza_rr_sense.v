@@ -29,20 +29,25 @@ module bza_rr_sense (
     sns_ev_reset_burst,
     sns_log_valid,
     sns_log_code,
-    sns_log_detail
+    sns_log_detail,
+    sns_draining
 );
 
   `include "bza_rr_params.vh"
   `include "bza_rr_defs.vh"
 
-  localparam integer TAGS = BZA_RR_JOBS << BZA_RR_READ_W;
+  // Sizes, cut down only by the formal harnesses
+  parameter integer JOBS = BZA_RR_JOBS;
+  parameter integer BEATS = BZA_RR_BEATS;
+
+  localparam integer TAGS = JOBS << BZA_RR_READ_W;
   localparam integer GROUP_W = BZA_RR_BEAT_W - 2;
   localparam integer ADDR_W = BZA_RR_JOB_W + GROUP_W;
   localparam integer DEPTH = 1 << ADDR_W;
   localparam integer SLOT_W = 3;
   localparam integer SET_DELAY = 2;
   localparam integer BEAT_FIELDS_W = 1 + 1 + 1 + BZA_RR_DATA_W + BZA_RR_TAG_W;
-  localparam [BZA_RR_BEAT_W-1:0] ALL_BEATS = BZA_RR_BEATS[BZA_RR_BEAT_W-1:0];
+  localparam [BZA_RR_BEAT_W-1:0] ALL_BEATS = BEATS[BZA_RR_BEAT_W-1:0];
   localparam [BZA_RR_BEAT_W-1:0] LAST_BEAT = ALL_BEATS - 1'b1;
 
   input wire clk;
@@ -84,6 +89,7 @@ module bza_rr_sense (
   output wire sns_log_valid;
   output wire [BZA_RR_ERR_W-1:0] sns_log_code;
   output wire [BZA_RR_INFO_W-1:0] sns_log_detail;
+  output wire sns_draining;
 
   integer row;
   integer tag;
@@ -142,11 +148,11 @@ module bza_rr_sense (
   reg tag_draining[0:TAGS-1];
   reg tag_released[0:TAGS-1];
   reg [BZA_RR_BEAT_W-1:0] tag_beats[0:TAGS-1];
-  reg [BZA_RR_SOFT_W-1:0] job_expected[0:BZA_RR_JOBS-1];
-  reg [BZA_RR_SOFT_W-1:0] job_answered[0:BZA_RR_JOBS-1];
-  reg job_failed[0:BZA_RR_JOBS-1];
-  reg job_soft[0:BZA_RR_JOBS-1];
-  reg [BZA_RR_BEATS-1:0] job_written[0:BZA_RR_JOBS-1];
+  reg [BZA_RR_SOFT_W-1:0] job_expected[0:JOBS-1];
+  reg [BZA_RR_SOFT_W-1:0] job_answered[0:JOBS-1];
+  reg job_failed[0:JOBS-1];
+  reg job_soft[0:JOBS-1];
+  reg [BEATS-1:0] job_written[0:JOBS-1];
 
   // Classify the head beat
   wire [BZA_RR_BEAT_W-1:0] head_beats = tag_beats[head_tag];
@@ -166,12 +172,12 @@ module bza_rr_sense (
   // A hard read and the first beat of a set to reach a row overwrite it. The
   // written flags are read through a decoded mux, so a beat count past 71
   // finds no flag instead of reading past the end.
-  wire [BZA_RR_BEATS-1:0] head_job_written = job_written[head_job];
+  wire [BEATS-1:0] head_job_written = job_written[head_job];
   reg head_written;
 
   always @(*) begin
     head_written = 1'b0;
-    for (row = 0; row < BZA_RR_BEATS; row = row + 1) begin
+    for (row = 0; row < BEATS; row = row + 1) begin
       if (head_beats == row[BZA_RR_BEAT_W-1:0]) begin
         head_written = head_job_written[row];
       end
@@ -288,15 +294,37 @@ module bza_rr_sense (
     end
   end
 
+  // Show a drain to the sequencer
+  // The sequencer forms no new command while a read drains, so the flash
+  // sequencer runs out of work and raises fl_idle, which ends the drain.
+  reg drain_any;
+  reg draining_q;
+  always @(*) begin
+    drain_any = 1'b0;
+    for (tag = 0; tag < TAGS; tag = tag + 1) begin
+      drain_any = drain_any || tag_draining[tag];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      draining_q <= 1'b0;
+    end else begin
+      draining_q <= drain_any || (head_pop && head_long);
+    end
+  end
+
+  assign sns_draining = draining_q;
+
   // Update the set state
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (job = 0; job < BZA_RR_JOBS; job = job + 1) begin
+      for (job = 0; job < JOBS; job = job + 1) begin
         job_expected[job] <= {BZA_RR_SOFT_W{1'b0}};
         job_answered[job] <= {BZA_RR_SOFT_W{1'b0}};
         job_failed[job] <= 1'b0;
         job_soft[job] <= 1'b0;
-        job_written[job] <= {BZA_RR_BEATS{1'b0}};
+        job_written[job] <= {BEATS{1'b0}};
       end
     end else begin
       if (head_store) begin
@@ -313,7 +341,7 @@ module bza_rr_sense (
         job_answered[issue_job] <= {BZA_RR_SOFT_W{1'b0}};
         job_failed[issue_job] <= 1'b0;
         job_soft[issue_job] <= seq_issue_soft;
-        job_written[issue_job] <= {BZA_RR_BEATS{1'b0}};
+        job_written[issue_job] <= {BEATS{1'b0}};
       end
     end
   end

@@ -4,6 +4,7 @@ module bza_rr_seq (
     clk,
     rst_n,
     fl_seen,
+    sns_draining,
     job_start_valid,
     job_start_id,
     seq_walk_job,
@@ -56,7 +57,9 @@ module bza_rr_seq (
   `include "bza_rr_params.vh"
   `include "bza_rr_defs.vh"
 
-  localparam integer JOBS = BZA_RR_JOBS;
+  // Jobs, cut down only by the formal harnesses
+  parameter integer JOBS = BZA_RR_JOBS;
+
   localparam integer JOB_W = BZA_RR_JOB_W;
   localparam integer STEP_W = BZA_RR_STEP_W;
   localparam integer SOFT_W = BZA_RR_SOFT_W;
@@ -80,6 +83,7 @@ module bza_rr_seq (
   input wire clk;
   input wire rst_n;
   input wire fl_seen;
+  input wire sns_draining;
   input wire job_start_valid;
   input wire [JOB_W-1:0] job_start_id;
   output wire [JOB_W-1:0] seq_walk_job;
@@ -223,7 +227,7 @@ module bza_rr_seq (
   wire slice_ready;
 
   wire iss_advance = !iss_valid || slice_ready;
-  wire pick_take = fl_seen && iss_advance && pick_request != {JOBS{1'b0}};
+  wire pick_take = fl_seen && !sns_draining && iss_advance && pick_request != {JOBS{1'b0}};
   wire pick_soft = job_soft[pick_job];
   wire [SOFT_W-1:0] pick_sidx = job_sidx[pick_job];
   wire pick_soft_last = pick_sidx + 1'b1 == job_soft_reads[pick_job];

@@ -49,7 +49,7 @@ module bza_rr_top (
     irq
 );
 
-`include "bza_rr_params.vh"
+  `include "bza_rr_params.vh"
 
   input wire clk;
   input wire rst_n;
@@ -179,6 +179,7 @@ module bza_rr_top (
 
   // Sense buffer
   wire sns_fl_seen;
+  wire sns_draining;
   wire sns_set_valid;
   wire [BZA_RR_JOB_W-1:0] sns_set_job;
   wire sns_set_fail;
@@ -312,6 +313,7 @@ module bza_rr_top (
       .clk(clk),
       .rst_n(rst_n),
       .fl_seen(sns_fl_seen),
+      .sns_draining(sns_draining),
       .job_start_valid(job_start_valid),
       .job_start_id(job_start_id),
       .seq_walk_job(seq_walk_job),
@@ -391,7 +393,8 @@ module bza_rr_top (
       .sns_ev_reset_burst(sns_ev_reset_burst),
       .sns_log_valid(sns_log_valid),
       .sns_log_code(sns_log_code),
-      .sns_log_detail(sns_log_detail)
+      .sns_log_detail(sns_log_detail),
+      .sns_draining(sns_draining)
   );
 
   // Decoder loader

@@ -24,6 +24,7 @@ module rr_sense_bench (
     sns_log_valid,
     sns_log_code,
     sns_log_detail,
+    sns_draining,
     row_take,
     row_take_job,
     row_take_index,
@@ -81,6 +82,7 @@ module rr_sense_bench (
   output logic sns_log_valid;
   output logic [BZA_RR_ERR_W-1:0] sns_log_code;
   output logic [BZA_RR_INFO_W-1:0] sns_log_detail;
+  output logic sns_draining;
   output logic row_take;
   output logic [BZA_RR_JOB_W-1:0] row_take_job;
   output logic [BZA_RR_BEAT_W-1:0] row_take_index;
@@ -168,7 +170,8 @@ module rr_sense_bench (
       .sns_ev_reset_burst(sns_ev_reset_burst),
       .sns_log_valid(sns_log_valid),
       .sns_log_code(sns_log_code),
-      .sns_log_detail(sns_log_detail)
+      .sns_log_detail(sns_log_detail),
+      .sns_draining(sns_draining)
   );
 
   bza_rr_load u_load (

@@ -238,6 +238,7 @@ module bza_rr_seq_unit (
       .clk(clk),
       .rst_n(rst_n),
       .fl_seen(fl_seen),
+      .sns_draining(1'b0),
       .job_start_valid(job_start_valid),
       .job_start_id(job_start_id),
       .seq_walk_job(seq_walk_job),
