@@ -3,7 +3,7 @@
 TOP := bza_awc_top
 RTL_LIST := rtl/bza_awc.f
 SYN_LIST := rtl/bza_awc_syn.f
-SDC := syn/bza_awc.sdc
+SDC := syn/bza.sdc
 LINT_WAIVERS := rtl/lint/bza_awc.vlt
 MACRO_MODELS := rtl/syn/fakeregfile_128x64.v rtl/syn/fakeregfile_64x64.v
 

@@ -6,9 +6,10 @@ had only the requirements and the plan. They worked concrete cases through
 it and reported faults they could show. A second review of the plan later
 added the cases R-1 to R-6, and the protocol models found R-7 and R-8. The
 change that lets a held host read step aside was reviewed in the same way
-before its RTL was written, which added R-9 to R-11. Each row gives the failing case, its severity, the
-fix now in the design or the reason for none, and the test or run that covers
-it. A test named here is a top-level test of ``dv/tb`` unless another folder is
+before its RTL was written, which added R-9 to R-11. R-12 is the hold of
+host reads that release 1.0.1 fixes. Each row gives the failing case, its
+severity, the fix now in the design or the reason for none, and the test or
+run that covers it. A test named here is a top-level test of ``dv/tb`` unless another folder is
 given.
 
 .. list-table::
@@ -198,3 +199,14 @@ given.
        are never completed. A read lock is unlocked at the last data beat,
        so it never waits for ``cpl_ready`` and cannot hold the apply step.
      - L2P reader unit test (freeze with reads waiting)
+   * - R-12
+     - Writes that wait for PPAs fill the program tracker's two-entry job
+       queue, or prefetches that wait for an overlapping apply fill the L2P
+       reader's four-entry prefetch queue. The intake stops and holds the
+       host reads behind it, which the specification does not allow. Under
+       the collector with no free superblock, the held read waits for an
+       erase that waits at the read fence for that read, and the drive hangs.
+     - hang
+     - The job queue and the prefetch queue hold one entry per slot, so a
+       waiting write or prefetch never stops the intake.
+     - ``read_behind_grant_wait``; ``gc_awc_read_starve`` in ``dv/gc_awc_tb``

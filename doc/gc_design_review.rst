@@ -66,8 +66,10 @@ specification:
   still waited for their GC_SOURCE releases. The rescan now waits for the same
   balance as the finish (``gc_scan_errors``).
 * Releases taken between the end of the reset sweep and firmware's HOLD write
-  meet ABSENT entries. The specification tells firmware to write CTRL.HOLD
-  before STATUS.INIT_DONE rises (``gc_reset_alone``).
+  meet ABSENT entries. The specification first told firmware to write
+  CTRL.HOLD before STATUS.INIT_DONE rises. Since release 1.0.1 the reset sets
+  HOLD, so the inputs stay closed until firmware has mounted the table
+  (``gc_reset_alone``, ``gc_registers``).
 * A read fence acknowledge must follow the last release that an erase depends
   on, so the fence is requested only after the HEAD_SEQ condition holds
   (``gc_erase_head``).

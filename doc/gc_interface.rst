@@ -312,7 +312,12 @@ effect on the count is the same in every order.
 
 After reset the table is swept to ABSENT with a count of 0, which takes about
 1,030 cycles. STATUS.INIT_DONE rises at the end of the sweep, and no input is
-ready and no table access starts before it.
+ready and no table access starts before it. CTRL.HOLD is set by the reset, so
+the release and seal inputs stay not ready after the sweep until firmware has
+mounted the table and cleared HOLD. Firmware mounts the table by declaring
+every superblock with table operations, then writes HEAD_SEQ and all four
+FLOOR registers, and clears HOLD (usually in the same write that sets
+CTRL.ENABLE).
 
 Collection
 ----------
@@ -484,12 +489,11 @@ afterwards for unknown tags are logged and dropped. The destinations of those
 copies stay counted in their superblock until firmware recounts it, and a
 victim in progress stays VICTIM in firmware's rebuilt table unless firmware
 declares it otherwise. After the reset firmware must write all four FLOOR
-registers before any victim can take an erase-wait entry. The release and
-seal inputs are ready as soon as the reset sweep ends, so firmware that
-rebuilds the table should write CTRL.HOLD before STATUS.INIT_DONE rises
-(registers can be accessed during the sweep). A release that reaches an ABSENT
-entry is logged (RELEASE_STATE) and counted there, and a later table write
-overwrites that count.
+registers before any victim can take an erase-wait entry. Releases and seals
+wait in the shards until firmware has rebuilt the table and cleared
+CTRL.HOLD, which the reset sets. A release that firmware lets in while an
+entry is still ABSENT is logged (RELEASE_STATE) and counted there, and a
+later table write overwrites that count.
 
 Every destination dropped by a reset or a cut while its copy waited for its
 remap stays counted in the GC open superblock. The allocator must therefore
@@ -497,8 +501,8 @@ keep a reserve of at least MAX_INFLIGHT destinations for each reset or cut it
 has to survive before firmware recounts, or a later victim can wait for a
 destination forever.
 
-After a cut, firmware rebuilds the table in this order. It writes CTRL.HOLD
-before STATUS.INIT_DONE rises and waits for INIT_DONE. It then writes every
+After a cut, firmware rebuilds the table in this order. It waits for
+STATUS.INIT_DONE, with CTRL.HOLD still set from the reset. It then writes every
 superblock with the table's WRITE operation, as the table below gives it,
 writes HEAD_SEQ and all four FLOOR registers, and clears HOLD. The counts come
 from the replayed L2P tables and the releases that replay will still send,
@@ -573,7 +577,7 @@ the collector never sees half of a new value.
 Offset       Name                 Access  Fields (reset value)
 ===========  ===================  ======  =================================================
 0x000        ID                   RO      0xB2A7_6C01
-0x004        CTRL                 RW      [0] ENABLE (0), [2] HOLD (0); pulses that read 0:
+0x004        CTRL                 RW      [0] ENABLE (0), [2] HOLD (1); pulses that read 0:
                                           [1] FORCE, [8] CLEAR_COUNTERS
 0x008        STATUS               RO      [0] INIT_DONE, [1] COLLECTING, [2] SELECTING,
                                           [3] SCANNING, [4] IDLE, [5] FLOORS_OK, [6] FROZEN,

@@ -35,6 +35,13 @@ stream between units is valid/ready with the rules of the interface
 specification. A ``*_valid`` without a ready is a one-cycle event that the
 reader must take.
 
+The AR channel, the flash command output and the four remap request outputs
+each end in one instance of ``bza_gc_out_stage``. Before the freeze it passes
+the valid of the register slice or queue behind it unchanged. After the
+freeze it shows a valid only if that valid was already shown and not taken
+in the cycle before, so a transfer that has started completes and no new one
+starts.
+
 Table requests
 --------------
 
@@ -278,11 +285,12 @@ Stage     Work
 pick      the lowest entry of the head beat that is not 0xFFFFFFFF and not yet
           taken goes to the entry register. The head is popped with its last
           live entry, and a beat with no live entry is popped in one cycle
-s1        the entry register splits the LPN into shard and local LPN, adds
-          ``4 * local`` to the shard's base and allocates the lowest free
-          filter slot. The read goes to the request register only while the
-          mover queue has a free reservation
-s2        ``sc_flt_valid`` with the 16-byte aligned address, held until taken
+s1        the entry register splits the LPN into shard and local LPN and
+          picks the shard's L2P base
+s2        the address register adds ``4 * local`` to the base and allocates
+          the lowest free filter slot. The read goes to the request register
+          only while the mover queue has a free reservation
+s3        ``sc_flt_valid`` with the 16-byte aligned address, held until taken
 ========  ====================================================================
 
 A filter slot holds the local LPN, the shard and the MU offset until its beat
@@ -301,15 +309,15 @@ End and errors
 ~~~~~~~~~~~~~~
 
 A scan ends when every burst has been issued, both reservation counters are 0
-and the entry register is empty. Nothing is then left in a queue, a slot or a
+and the entry and address registers are empty. Nothing is then left in a queue, a slot or a
 register, and every valid MU has been taken by the mover.
 
 A summary beat with an error logs AXI_READ once for its burst, with the burst
 address bits 31:0, and aborts the scan. After the abort no summary or filter
-read is issued, the beat queue and the entry register are emptied, and reads
-in flight finish. Filter results that return after the abort are still handled,
-so a valid MU found then still goes to the mover. The scan then ends with
-``ok`` low. An error on a filter read does not change ``ok``.
+read is issued, the beat queue and the entry and address registers are
+emptied, and reads in flight finish. Filter results that return after the
+abort are still handled, so a valid MU found then still goes to the mover.
+The scan then ends with ``ok`` low. An error on a filter read does not change ``ok``.
 
 Summary errors pass one extra register, so both kinds of AXI_READ reach
 ``sc_err_valid`` two cycles after their beat. Because the memory port returns

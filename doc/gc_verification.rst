@@ -168,9 +168,9 @@ its checkpointed head. Replay rewrites the L2P tables and queues the releases
 of every record after the head on the lanes. Firmware then rebuilds the table
 as the interface specification's section "Power failure and reset" gives it,
 taking each superblock's state from the models as firmware would from its own
-records. It writes CTRL.HOLD in its first access after reset and the
-configuration and every FREE superblock in the allocator's order before the
-other superblocks.
+records. Its first access after reset checks that CTRL.HOLD is set, and it
+writes the configuration and every FREE superblock in the allocator's order
+before the other superblocks.
 
 On a quiet mount the host and collection stay off after HOLD is cleared.
 Firmware recounts every SEALED superblock, and each RECOUNT_RESULT must equal
@@ -245,28 +245,31 @@ build. ``bza_gc_top.v`` has no procedural code and therefore no points.
 Points that no sequence at the top's ports can reach are listed with their
 reasons in ``dv/gc_tb/coverage_exclusions.txt``. The script drops them before
 it sums and prints how many it dropped. It fails when an excluded point was
-reached or an entry matches no point. Six points are excluded: the default
-arms of two state machines, two arms of the erase-wait head that the freeze
+reached or an entry matches no point. Five points are excluded: the default
+arms of two state machines, an arm of the erase-wait head that the freeze
 makes unreachable, a case of the RAM FIFO's output buffer, and the lane
 enable of the free FIFO's RAM, which is tied high.
 
 =============================  ==========  =====================================
 Measure                        Required    Last run
 =============================  ==========  =====================================
-Lines of the collector's RTL   90%         100.0% (1,499 of 1,499)
-Branches                       90%         99.9% (1,123 of 1,124)
-Points excluded                            6, each with its reason
-Cover points reached           9 of 9      9 of 9, fewest hits 6 (``c_stuck``)
+Lines of the collector's RTL   90%         100.0% (1,500 of 1,500)
+Branches                       90%         99.8% (1,122 of 1,124)
+Points excluded                            5, each with its reason
+Cover points reached           9 of 9      9 of 9, fewest hits 4 (``c_stuck``)
 Tests                          all pass    77 of 77
 =============================  ==========  =====================================
 
-The collector's part of the run took 1 minute 43 seconds with three jobs,
-build included.
+The last run, on the RTL of release 1.0.1, took 2 minutes 48 seconds with
+one job, build included.
 
-The branch left is the settle timer of ``bza_gc_erase_slot`` reaching its
-last read gap while the slot's previous count read still waits for the table.
-It needs the erase control's table port held for 63 cycles, which no test
-does. You can see a cover point fail by running ``dv/gc_tb/coverage.sh`` with
+Two branches are left. One is the settle timer of ``bza_gc_erase_slot``
+reaching its last read gap while the slot's previous count read still waits
+for the table. It needs the erase control's table port held for 63 cycles,
+which no test does. The other is the scanner waiting in its LOAD step because
+the flash port gave its turn to the mover or the erase control. It was hit on
+the RTL of release 1.0 and was missed in the last run, because no test
+forces that meeting. You can see a cover point fail by running ``dv/gc_tb/coverage.sh`` with
 ``TEST_EXCLUDE='^gc_inflight$'``, which leaves out the only test that fills
 all 256 entries.
 

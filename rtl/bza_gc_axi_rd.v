@@ -145,21 +145,16 @@ module bza_gc_axi_rd (
   );
 
   // Start no read after the freeze
-  // The slice can hold a second read behind the one on the port. A read
-  // already shown stays until it is taken, and one not yet shown is held
-  // back for good, because the freeze lasts until reset.
-  reg ar_shown;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ar_shown <= 1'b0;
-    end else begin
-      ar_shown <= axi_arvalid && !axi_arready;
-    end
-  end
-
-  assign axi_arvalid = ar_slice_valid && (!cr_frozen || ar_shown);
-  assign ar_slice_take = axi_arvalid && axi_arready;
+  // The slice can hold a second read behind the one on the port.
+  bza_gc_out_stage u_ar_out (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cr_frozen(cr_frozen),
+      .src_valid(ar_slice_valid),
+      .src_take(ar_slice_take),
+      .out_valid(axi_arvalid),
+      .out_ready(axi_arready)
+  );
 
   assign axi_arid = ar_main[AR_BITS-1-:BZA_GC_AXI_ID_W];
   assign axi_araddr = ar_main[1+:BZA_GC_AXI_ADDR_W];

@@ -691,7 +691,9 @@ module bza_gc_csr (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       enable <= 1'b0;
-      hold <= 1'b0;
+      // Keep the release and seal inputs closed until firmware has mounted
+      // the table and clears HOLD
+      hold <= 1'b1;
       gc_low <= GC_LOW_RESET;
       gc_high <= GC_HIGH_RESET;
       victim_max <= VICTIM_MAX_RESET;

@@ -140,8 +140,7 @@ module bza_gc_erase_head (
   wire cpl_here = (state == H_CPL) && fl_er_cpl_valid;
   wire reread_clean = (rsp_count == {CNT_W{1'b0}}) && (rsp_state == BZA_GC_ERASING);
 
-  assign head_pop = (((state == H_FREE) || (state == H_BAD) || (state == H_STUCK)) && rsp_here) ||
-      (cpl_here && cr_frozen);
+  assign head_pop = ((state == H_FREE) || (state == H_BAD) || (state == H_STUCK)) && rsp_here;
 
   // Step the head
   always @(posedge clk or negedge rst_n) begin
@@ -198,12 +197,8 @@ module bza_gc_erase_head (
         end
         H_CPL: begin
           if (cpl_here) begin
-            if (cr_frozen) begin
-              state <= H_IDLE;
-            end else begin
-              state <= erase_pass ? H_FREE : H_BAD;
-              req_q <= 1'b1;
-            end
+            state <= erase_pass ? H_FREE : H_BAD;
+            req_q <= 1'b1;
           end
         end
         H_FREE, H_BAD, H_STUCK: begin
@@ -245,7 +240,7 @@ module bza_gc_erase_head (
   assign er_fl_sb = head_sb;
 
   assign evt_erase = erase_take;
-  assign evt_erase_fail = cpl_here && !cr_frozen && !erase_pass;
+  assign evt_erase_fail = cpl_here && !erase_pass;
   assign evt_stuck = (state == H_STUCK) && rsp_here && rsp_ok;
 
 endmodule

@@ -105,21 +105,16 @@ module bza_gc_flash (
   );
 
   // Start no command after the freeze
-  // The slice can hold a second command behind the one on the port. A
-  // command already shown stays until it is taken, and one not yet shown is
-  // held back for good, because the freeze lasts until reset.
-  reg cmd_shown;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cmd_shown <= 1'b0;
-    end else begin
-      cmd_shown <= fcmd_valid && !fcmd_ready;
-    end
-  end
-
-  assign fcmd_valid = slice_out_valid && (!cr_frozen || cmd_shown);
-  assign slice_out_take = fcmd_valid && fcmd_ready;
+  // The slice can hold a second command behind the one on the port.
+  bza_gc_out_stage u_cmd_out (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cr_frozen(cr_frozen),
+      .src_valid(slice_out_valid),
+      .src_take(slice_out_take),
+      .out_valid(fcmd_valid),
+      .out_ready(fcmd_ready)
+  );
 
   assign {fcmd_op, fcmd_tag, fcmd_src, fcmd_dst} = slice_out_data;
 

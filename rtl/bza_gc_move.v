@@ -297,7 +297,6 @@ module bza_gc_move (
   wire [SH-1:0] req_pop;
   wire [SH*REQ_W-1:0] req_head;
   wire [SH*REQ_CNT_W-1:0] req_count;
-  reg [SH-1:0] req_shown;
 
   genvar lane;
   generate
@@ -333,23 +332,22 @@ module bza_gc_move (
       );
 
       // Start no request after the freeze
-      // A request already shown stays until the shard takes it.
-      assign remap_req_valid[lane] = req_out_valid[lane] && (!cr_frozen || req_shown[lane]);
-      assign req_pop[lane] = remap_req_valid[lane] && remap_req_ready[lane];
+      bza_gc_out_stage u_req_out (
+          .clk(clk),
+          .rst_n(rst_n),
+          .cr_frozen(cr_frozen),
+          .src_valid(req_out_valid[lane]),
+          .src_take(req_pop[lane]),
+          .out_valid(remap_req_valid[lane]),
+          .out_ready(remap_req_ready[lane])
+      );
+
       assign {remap_req_tag[lane*TAG_W+:TAG_W],
               remap_req_lpn[lane*PPA_W+:PPA_W],
               remap_req_src_ppa[lane*PPA_W+:PPA_W],
               remap_req_dst_ppa[lane*PPA_W+:PPA_W]} = req_head[lane*REQ_W+:REQ_W];
     end
   endgenerate
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      req_shown <= {SH{1'b0}};
-    end else begin
-      req_shown <= remap_req_valid & ~remap_req_ready;
-    end
-  end
 
   // Table request queue
   reg tbq_push;

@@ -359,7 +359,8 @@ module bza_gc_scan (
   wire lane_any = |lane_live;
   wire lane_last = !(|(lane_live & ~lane_mask));
   wire flt_issue;
-  wire ent_ready = !ent_valid_s1 || flt_issue;
+  wire ent_ready_s2;
+  wire ent_ready = !ent_valid_s1 || ent_ready_s2;
   wire ent_load = beat_valid && lane_any && ent_ready && !scan_abort;
 
   assign beat_pop = beat_valid && (scan_abort || !lane_any || (ent_load && lane_last));
@@ -412,18 +413,50 @@ module bza_gc_scan (
     end
   end
 
-  // Split the LPN and find its L2P entry
+  // Split the LPN and pick its shard's table
   wire [BZA_GC_SHARD_W-1:0] ent_shard = ent_lpn_s1[6:5];
   wire [LOCAL_W-1:0] ent_local = {ent_lpn_s1[BZA_GC_LPN_W-1:7], ent_lpn_s1[4:0]};
   wire [HIGH_W-1:0] ent_base = cr_l2p_base[ent_shard*ADDR_W+PAGE_SHIFT+:HIGH_W];
-  wire [HIGH_W-1:0] ent_high = ent_base +
-      {{(HIGH_W - LOCAL_W + 10) {1'b0}}, ent_local[LOCAL_W-1:10]};
+
+  // Address stage
+  // The base is added to the LPN one cycle after the shard's base is picked,
+  // because the pick and the 28-bit add together leave no margin at the clock.
+  reg ent_valid_s2;
+  reg [HIGH_W-1:0] ent_base_s2;
+  reg [LOCAL_W-1:0] ent_local_s2;
+  reg [BZA_GC_SHARD_W-1:0] ent_shard_s2;
+  reg [BZA_GC_OFF_W-1:0] ent_off_s2;
+
+  assign ent_ready_s2 = !ent_valid_s2 || flt_issue;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ent_valid_s2 <= 1'b0;
+    end else if (scan_abort) begin
+      ent_valid_s2 <= 1'b0;
+    end else if (ent_ready_s2) begin
+      ent_valid_s2 <= ent_valid_s1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ent_ready_s2 && ent_valid_s1) begin
+      ent_base_s2  <= ent_base;
+      ent_local_s2 <= ent_local;
+      ent_shard_s2 <= ent_shard;
+      ent_off_s2   <= ent_off_s1;
+    end
+  end
+
+  // Find the L2P entry
+  wire [HIGH_W-1:0] ent_high = ent_base_s2 +
+      {{(HIGH_W - LOCAL_W + 10) {1'b0}}, ent_local_s2[LOCAL_W-1:10]};
 
   // Issue a filter read
   // Each read reserves a place in the mover queue for its result.
   wire flt_load_en = !flt_valid_q || ax_flt_ready;
 
-  assign flt_issue = ent_valid_s1 && !scan_abort && !cr_frozen && flt_load_en &&
+  assign flt_issue = ent_valid_s2 && !scan_abort && !cr_frozen && flt_load_en &&
       (mv_used != MV_DEPTH[MV_CNT_W-1:0]) && !(&flt_busy);
 
   always @(posedge clk or negedge rst_n) begin
@@ -434,7 +467,7 @@ module bza_gc_scan (
     end else if (flt_load_en) begin
       flt_valid_q <= flt_issue;
       if (flt_issue) begin
-        flt_addr_q <= {ent_high, ent_local[9:2], 4'd0};
+        flt_addr_q <= {ent_high, ent_local_s2[9:2], 4'd0};
         flt_slot_q <= flt_free;
       end
     end
@@ -485,9 +518,9 @@ module bza_gc_scan (
 
   always @(posedge clk) begin
     if (flt_issue) begin
-      flt_local[flt_free] <= ent_local;
-      flt_shard[flt_free] <= ent_shard;
-      flt_off[flt_free]   <= ent_off_s1;
+      flt_local[flt_free] <= ent_local_s2;
+      flt_shard[flt_free] <= ent_shard_s2;
+      flt_off[flt_free]   <= ent_off_s2;
     end
   end
 
@@ -632,7 +665,7 @@ module bza_gc_scan (
   // Every reservation is back, so no read, beat or valid MU is left.
   wire read_end = reading && !cr_frozen && (scan_abort || (sum_next == scan_bursts)) &&
       (beat_used == {BEAT_CNT_W{1'b0}}) && (mv_used == {MV_CNT_W{1'b0}}) &&
-      !ent_valid_s1 && !sum_err_s1;
+      !ent_valid_s1 && !ent_valid_s2 && !sum_err_s1;
 
   // Scan state
   always @(posedge clk or negedge rst_n) begin

@@ -7,6 +7,7 @@ rtl/bza_gc_table_arb.v
 rtl/bza_gc_table_errq.v
 rtl/bza_gc_table.v
 rtl/bza_gc_select.v
+rtl/bza_gc_out_stage.v
 rtl/bza_gc_axi_rd.v
 rtl/bza_gc_scan.v
 rtl/bza_gc_move.v

@@ -72,6 +72,8 @@
 #define BZA_GC_CTRL_HOLD_MASK            0x00000004u
 #define BZA_GC_CTRL_CLEAR_COUNTERS_SHIFT 8u
 #define BZA_GC_CTRL_CLEAR_COUNTERS_MASK  0x00000100u
+/* HOLD is set at reset, and firmware clears it after mounting the table */
+#define BZA_GC_CTRL_RESET                0x00000004u
 
 /* STATUS */
 #define BZA_GC_STATUS_INIT_DONE_SHIFT  0u

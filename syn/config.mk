@@ -12,7 +12,7 @@ SYN_FILE_LIST := $(PROJECT_DIR)/$(UNIT_SYN_LIST)
 export VERILOG_FILES = $(addprefix $(PROJECT_DIR)/,$(shell sed -e '/^[[:space:]]*+/d' \
 	-e '/^[[:space:]]*$$/d' $(SYN_FILE_LIST)))
 export VERILOG_INCLUDE_DIRS = $(PROJECT_DIR)/rtl/include
-export SDC_FILE = $(PROJECT_DIR)/syn/bza_awc.sdc
+export SDC_FILE = $(PROJECT_DIR)/syn/bza.sdc
 export SYNTH_MEMORY_MAX_BITS = 4096
 
 # Add the register-file macros

@@ -244,9 +244,10 @@ module bza_gc_erase_formal (
 
   // Neighbour rules
   // Two release lanes, the scanner and mover events of the scanning slot
-  // only, and an ERASE completion only for an ERASE outstanding. Only the
-  // firmware and the erase control turn entries FREE, each with one request
-  // at a time answered after three cycles, so the table pushes at most two
+  // only, and an ERASE completion only for an ERASE outstanding and never
+  // while frozen, because the flash port drops it. Only the firmware and the
+  // erase control turn entries FREE, each with one request at a time
+  // answered after three cycles, so the table pushes at most two
   // superblocks into the free FIFO in any four cycles, and never more
   // superblocks than the FIFO holds.
   wire [3:0] alloc_phase = u_dut.slot_phase[mv_alloc_slot*4+:4];
@@ -268,7 +269,7 @@ module bza_gc_erase_formal (
     end
     if (mv_free_valid) assume (free_flight != 10'd0);
     if (mv_landed_valid) assume (mv_free_valid && mv_free_slot == mv_landed_slot);
-    if (fl_er_cpl_valid) assume (u_dut.u_erase_chk.erase_open);
+    if (fl_er_cpl_valid) assume (u_dut.u_erase_chk.erase_open && !cr_frozen);
     assume (3'(tb_free_push_valid) + 3'(push_history[0]) + 3'(push_history[1]) +
             3'(push_history[2]) <= 3'd2);
     assume (!(tb_free_push_valid && !u_dut.u_free.push_ready));

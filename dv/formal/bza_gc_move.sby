@@ -13,7 +13,7 @@ prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang -I include bza_fifo.v bza_ram_1r1w.v bza_gc_move.v bza_gc_move_formal.sv --top bza_gc_move_formal
+read_slang -I include bza_fifo.v bza_ram_1r1w.v bza_gc_out_stage.v bza_gc_move.v bza_gc_move_formal.sv --top bza_gc_move_formal
 prep -top bza_gc_move_formal
 
 [files]
@@ -21,5 +21,6 @@ include/bza_gc_params.vh ../../rtl/include/bza_gc_params.vh
 include/bza_gc_defs.vh ../../rtl/include/bza_gc_defs.vh
 ../../rtl/bza_fifo.v
 ../../rtl/bza_ram_1r1w.v
+../../rtl/bza_gc_out_stage.v
 ../../rtl/bza_gc_move.v
 bza_gc_move_formal.sv

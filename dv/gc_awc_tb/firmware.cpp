@@ -80,6 +80,7 @@ inline uint16_t head_seq_lo(int shard) { return (uint16_t)(0x060 + 8 * shard); }
 inline uint16_t floor_lo(int shard) { return (uint16_t)(0x080 + 8 * shard); }
 constexpr uint32_t kIdValue = 0xB2A76C01u;
 constexpr uint32_t kEnable = 1u << 0;
+constexpr uint32_t kHold = 1u << 2;
 constexpr uint32_t kInitDone = 1u << 0;
 constexpr uint32_t kIdle = 1u << 4;
 constexpr uint32_t kFloorsOk = 1u << 5;
@@ -243,6 +244,8 @@ void Bench::mount_gc() {
   run_until([&] { return (gc_read_reg(gc::kStatus) & gc::kInitDone) != 0; }, 4000, "STATUS.INIT_DONE");
   uint32_t id = gc_read_reg(gc::kId);
   if (id != gc::kIdValue) report.fail("collector ID reads 0x%08x", id);
+  uint32_t ctrl = gc_read_reg(gc::kCtrl);
+  if (ctrl != gc::kHold) report.fail("collector CTRL reads 0x%08x after reset, expected HOLD alone", ctrl);
 
   // Configuration
   gc_write_reg(gc::kSbPages, knobs.sb_pages);
@@ -281,6 +284,7 @@ void Bench::mount_gc() {
       free_expected_.push_back(sb);
     }
   }
+  // Clear HOLD, which opens the release and seal inputs, and start collecting
   gc_write_reg(gc::kCtrl, gc::kEnable);
   mounted_ = true;
   report.note("collector mounted: %zu superblocks declared, %u reserved for destinations, GC_LOW %u GC_HIGH %u",

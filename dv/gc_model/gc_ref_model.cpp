@@ -129,7 +129,7 @@ void GcModel::reset() {
   collecting_ = false;
   collecting_seen_ = false;
   pass_floor_ = UINT64_MAX;
-  hold_cycle_ = 0;
+  hold_cycle_ = now_;
   for (auto& events : counter_events_) events.clear();
   clear_cycle_ = now_;
   for (auto& error : errors_) error.matched = true;
@@ -149,7 +149,7 @@ void GcModel::reset_registers() {
   regs_.value.clear();
   regs_.holding.clear();
   regs_.staged.clear();
-  regs_.value[reg::kCtrl] = 0;
+  regs_.value[reg::kCtrl] = reg::kCtrlHold;
   regs_.value[reg::kGcLow] = 16;
   regs_.value[reg::kGcHigh] = 32;
   regs_.value[reg::kVictimMaxValid] = 0x100000;

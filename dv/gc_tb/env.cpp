@@ -343,6 +343,7 @@ bool Env::mount(const MountPlan& plan) {
   // Give FLOORS_OK the specification's 4 cycles to show the last floor
   step(4);
   apb_expect(reg::kStatus, reg::kStatusFloorsOk, reg::kStatusFloorsOk, "STATUS.FLOORS_OK after the floor writes");
+  // Clear HOLD with the ENABLE write, which opens the release and seal inputs
   set_enable(plan.enable);
   m.mounted = true;
   m.start_traffic(plan.host_traffic);
@@ -354,8 +355,8 @@ void Env::rebuild_table() {
   Models& m = *models_;
   report.note("rebuilding the table after a reset");
 
-  // Hold the inputs during the sweep, so no release meets an ABSENT entry
-  if (apb_write(reg::kCtrl, reg::kCtrlHold)) report.fail("CTRL.HOLD write answered PSLVERR");
+  // Check that the reset closed the inputs, so no release meets an ABSENT entry
+  apb_expect(reg::kCtrl, reg::kCtrlHold, ~0u, "CTRL after the reset");
   if (!wait_init_done()) return;
   write_config(m.plan);
   apb_expect(reg::kStatus, 0, reg::kStatusFloorsOk, "STATUS.FLOORS_OK before the floor writes");

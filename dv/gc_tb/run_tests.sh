@@ -68,16 +68,18 @@ fi
 echo "built in $(( $(date +%s) - start )) s"
 
 # Run one test and print its result
+# Each list line gets its own log, numbered by its place in the selection,
+# because two lines can share a test and a seed.
 binary="$build/obj/Vbza_gc_top"
 mkdir -p "$build/logs"
 rm -f "$build"/logs/*.result
 run_one() {
-  local name=$1 seed=$2
-  shift 2
-  local log="$build/logs/${name}_${seed}.log"
+  local index=$1 name=$2 seed=$3
+  shift 3
+  local log="$build/logs/${index}_${name}_${seed}.log"
   local extra=()
   if [ "${COVERAGE:-0}" = 1 ]; then
-    extra=("+coverage_file=$build/coverage/${name}_${seed}.dat")
+    extra=("+coverage_file=$build/coverage/${index}_${name}_${seed}.dat")
   fi
   local began=$(date +%s)
   timeout "$limit" "$binary" "+test=$name" "+seed=$seed" +verilator+rand+reset+2 "+verilator+seed+$seed" \
@@ -94,10 +96,12 @@ run_one() {
 
 # Run the tests in parallel
 echo "running ${#cases[@]} tests, $jobs at a time"
+index=0
 for line in "${cases[@]}"; do
+  index=$((index + 1))
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
   # shellcheck disable=SC2086
-  run_one $line &
+  run_one "$(printf '%03d' $index)" $line &
 done
 wait
 

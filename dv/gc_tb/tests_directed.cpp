@@ -218,7 +218,7 @@ void gc_registers(Env& env) {
     uint32_t reset;
     uint32_t writable;
   } values[] = {
-      {reg::kCtrl, 0, 0x5},          {reg::kGcLow, 16, 0x1FFF},        {reg::kGcHigh, 32, 0x1FFF},
+      {reg::kCtrl, reg::kCtrlHold, 0x5}, {reg::kGcLow, 16, 0x1FFF},        {reg::kGcHigh, 32, 0x1FFF},
       {reg::kVictimMaxValid, 0x100000, 0x1FFFFF},                      {reg::kSbPages, 1024, 0},
       {reg::kMaxInflight, 256, 0},   {reg::kCopyRetry, 3, 0xF},        {reg::kRescanLimit, 3, 0xF},
       {reg::kSettle, 1024, 0xFFFF},  {reg::kDebounce, 32, 0},          {reg::kP2lBufLo, 0, 0xFFFFF000u},

@@ -291,13 +291,12 @@ uint32_t recount(Env& env, uint16_t sb) {
 }
 
 // Rebuild the table as firmware does at mount
-// HOLD goes in during the sweep, so that no release meets an ABSENT entry.
+// HOLD is set from the reset, so that no release meets an ABSENT entry.
 // Returns true when the caller is to cut again at once.
 bool rebuild(Env& env, RebuildBench& bench, HoldWatch& hold, const MountPlan& plan, bool quiet, bool cut_again) {
-  if (env.apb_write(reg::kCtrl, reg::kCtrlHold)) env.report.fail("CTRL.HOLD write during the sweep answered PSLVERR");
+  env.apb_expect(reg::kCtrl, reg::kCtrlHold, ~0u, "CTRL during the sweep");
   if (env.apb_read(reg::kStatus) & reg::kStatusInitDone)
-    env.report.fail("STATUS.INIT_DONE already set when CTRL.HOLD was written, %" PRIu64 " cycles after reset",
-                    env.cycle);
+    env.report.fail("STATUS.INIT_DONE already set when CTRL was read, %" PRIu64 " cycles after reset", env.cycle);
   if (!env.wait_init_done()) return false;
   env.write_config(plan);
   env.apb_expect(reg::kStatus, 0, reg::kStatusFloorsOk, "STATUS.FLOORS_OK before the floor writes");

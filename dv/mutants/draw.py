@@ -14,7 +14,9 @@ EXCLUDED = {"bza_awc_top.v", "bza_gc_top.v", "bza_ram_1r1w.v", "bza_fifo.v", "bz
 # Unit test of each file
 # The shadow map script takes its seed list, and one seed is enough here.
 # The collector's flash port has no unit test, so its mutants run the
-# collector's top-level tests that drive every command class.
+# collector's top-level tests that drive every command class. Its output
+# stage runs under the mover's unit test, which freezes the mover with remap
+# requests shown and waiting.
 ARGUMENTS = {"dv/unit/shadow_map/run.sh": "1",
              "dv/gc_tb/run_tests.sh": "^gc_(smoke|relocate_answers|copy_program_fail|erase_head|unknown_tags)$"}
 TESTS = [
@@ -37,6 +39,7 @@ TESTS = [
     (r"bza_gc_erase(_\w+)?\.v", "dv/unit/gc_erase/run.sh"),
     (r"bza_gc_csr(_\w+)?\.v", "dv/unit/gc_csr/run.sh"),
     (r"bza_gc_flash\.v", "dv/gc_tb/run_tests.sh"),
+    (r"bza_gc_out_stage\.v", "dv/unit/gc_move/run.sh"),
 ]
 
 SKIP_START = re.compile(

@@ -11,12 +11,12 @@
 # left unmatched, so the partition of the filter beat reaches back to that ID
 # instead of cutting at a free slot number.
 [gold]
-read_verilog -Igold/include dv/unit/gc_scan/bza_gc_scan_bench.v gold/bza_gc_scan.v gold/bza_gc_axi_rd.v gold/bza_fifo.v gold/bza_reg_slice.v gold/bza_ram_1r1w.v
+read_verilog -Igold/include dv/unit/gc_scan/bza_gc_scan_bench.v gold/bza_gc_scan.v gold/bza_gc_axi_rd.v gold/bza_gc_out_stage.v gold/bza_fifo.v gold/bza_reg_slice.v gold/bza_ram_1r1w.v
 prep -flatten -top bza_gc_scan_bench
 setundef -zero -init
 
 [gate]
-read_verilog -Igate/include dv/unit/gc_scan/bza_gc_scan_bench.v gate/bza_gc_scan.v gate/bza_gc_axi_rd.v gate/bza_fifo.v gate/bza_reg_slice.v gate/bza_ram_1r1w.v
+read_verilog -Igate/include dv/unit/gc_scan/bza_gc_scan_bench.v gate/bza_gc_scan.v gate/bza_gc_axi_rd.v gate/bza_gc_out_stage.v gate/bza_fifo.v gate/bza_reg_slice.v gate/bza_ram_1r1w.v
 prep -flatten -top bza_gc_scan_bench
 setundef -zero -init
 

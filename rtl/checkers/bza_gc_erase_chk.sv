@@ -266,6 +266,11 @@ module bza_gc_erase_chk (
   frozen_no_offer :
   assert property (@(posedge clk) disable iff (!rst_n) cr_frozen && !free_valid |=> !free_valid)
   else $error("free offer raised while frozen");
+
+  // The flash port drops ERASE completions after the freeze
+  frozen_no_erase_cpl :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cr_frozen && fl_er_cpl_valid))
+  else $error("ERASE completion reached the erase control while frozen");
 `endif
 
   // Nothing starts while frozen, as one expression for the proofs

@@ -209,6 +209,11 @@ module bza_gc_flash_chk (
       !(fcmd_valid && !cmd_held && frozen_history[2]))
   else $error("flash command started after the freeze");
 
+  // Drop ERASE completions after the freeze
+  erase_cpl_dropped_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cr_frozen && fl_er_cpl_valid))
+  else $error("ERASE completion passed on after the freeze");
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

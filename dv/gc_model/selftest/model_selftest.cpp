@@ -82,7 +82,12 @@ class Bench {
     for (int s = 0; s < kShards; s++) write64(reg::l2p_base_lo(s), l2p[s]);
     write(reg::kSbPages, 64);
     for (int s = 0; s < kShards; s++) write64(reg::floor_lo(s), 10);
+    // Open the release and seal inputs, which the reset closed
+    write(reg::kCtrl, 0);
   }
+
+  // Clear the HOLD that the reset sets, for cases that need no mount
+  void open_inputs() { write(reg::kCtrl, 0); }
 
   void release(int lane, uint32_t ppa, uint8_t reason, uint64_t seq) {
     Release event;
@@ -326,6 +331,7 @@ std::vector<Case> cases() {
   // Accepted behaviour
   list.push_back({"register_reset_values", false, [](Bench& b) {
                     b.read(reg::kId, reg::kIdValue);
+                    b.read(reg::kCtrl, reg::kCtrlHold);
                     b.read(reg::kGcLow, 16);
                     b.read(reg::kGcHigh, 32);
                     b.read(reg::kVictimMaxValid, 0x100000);
@@ -368,6 +374,7 @@ std::vector<Case> cases() {
                     b.log({{kFreeRefused, 9}});
                   }});
   list.push_back({"write_needs_hold", false, [](Bench& b) {
+                    b.open_inputs();
                     b.refused_next = true;
                     b.table(kWrite, 12, kSealed, 7);
                     b.write(reg::kCtrl, reg::kCtrlHold);
@@ -375,6 +382,7 @@ std::vector<Case> cases() {
                     b.log({{kWriteRefused, 12}});
                   }});
   list.push_back({"release_states", false, [](Bench& b) {
+                    b.open_inputs();
                     b.release(0, (20u << 20) | 5, kOverwritten, 3);
                     b.table(kSet, 21, kOpen, 0);
                     b.step(100);
@@ -427,6 +435,7 @@ std::vector<Case> cases() {
                   }});
   list.push_back({"rescan_then_stuck", false, [](Bench& b) { unsettled(b, 150, 2, true); }});
   list.push_back({"overflow_cleared_before_empty", false, [](Bench& b) {
+                    b.open_inputs();
                     for (uint32_t i = 0; i < 20; i++) b.release(0, (20u << 20) | i, kOverwritten, 3);
                     b.step(60);
                     b.read(reg::kErrlogStatus, 0x110);

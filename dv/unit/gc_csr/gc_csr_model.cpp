@@ -42,7 +42,7 @@ bool shard_group(uint32_t offset, int* group, int* shard, bool* upper) {
 void Model::reset() {
   ready = false;
   enable = false;
-  hold = false;
+  hold = true;
   gc_low = BZA_GC_GC_LOW_RESET;
   gc_high = BZA_GC_GC_HIGH_RESET;
   victim_max = BZA_GC_VICTIM_MAX_VALID_RESET;

@@ -520,7 +520,8 @@ class Bench {
 
     // Flash, fence and allocator
     d->fl_er_ready = pct() < ready_pct_;
-    fl_cpl_ = !in_reset_ && erase_open_ && erase_due_ <= now_;
+    // Drop ERASE completions after the freeze, as the flash port does
+    fl_cpl_ = !in_reset_ && !frozen_ && erase_open_ && erase_due_ <= now_;
     d->fl_er_cpl_valid = fl_cpl_;
     d->fl_er_cpl_status = uint32_t(erase_status_);
     d->fence_ack = !in_reset_ && fence_pending_ && fence_due_ <= now_;
@@ -1101,13 +1102,7 @@ class Bench {
     }
     if (fl_cpl_) {
       erase_open_ = false;
-      if (frozen_) {
-        // Dropped, and the entry leaves the queue
-        if (head) {
-          entries_.pop_front();
-          pops_last_edge_++;
-        }
-      } else if (erase_status_ != kPass) {
+      if (erase_status_ != kPass) {
         errors_.push_back({kErrEraseFail, uint32_t(erase_sb_), now_});
         owed_fail_++;
         erase_fails_++;

@@ -17,6 +17,7 @@ build_size() {
     "$root/rtl/lint/bza_gc.vlt" -I"$root/rtl/include" \
     -CFLAGS "-O2 -I$root/dv/model -DINFLIGHT=$size" \
     "$root/rtl/bza_gc_move.v" "$root/rtl/bza_fifo.v" "$root/rtl/bza_ram_1r1w.v" \
+    "$root/rtl/bza_gc_out_stage.v" "$root/rtl/checkers/bza_gc_out_stage_chk.sv" \
     "$root/rtl/checkers/bza_gc_move_chk.sv" \
     --top-module bza_gc_move "$here/gc_move_tb.cpp" -o gc_move_tb >"$build/inflight$size.log" 2>&1 ||
     { cat "$build/inflight$size.log"; exit 1; }

@@ -666,6 +666,21 @@ class Bench {
 
   uint64_t limit_for(uint32_t pages) { return 4000 + 40 * uint64_t(pages); }
 
+  // Run until the scan has started and issued more AXI reads than given
+  // A scan that stalls fails here instead of holding the test until its time
+  // limit.
+  bool wait_reads(int reads, uint64_t limit) {
+    uint64_t start = now_;
+    while (!(active_ && active_->reads > reads) && !report_.stopped()) {
+      if (now_ - start >= limit) {
+        report_.fail("scan did not pass %d AXI reads within %llu cycles", reads, (unsigned long long)limit);
+        return false;
+      }
+      tick();
+    }
+    return true;
+  }
+
   Scan* run_one(const Knobs& k) {
     new_config(k.pages);
     auto scan = make_scan(k);
@@ -770,7 +785,7 @@ class Bench {
     k = Knobs();
     new_config(k.pages);
     offer_scan_ = make_scan(k);
-    while (!active_ && !report_.stopped()) tick();
+    wait_reads(-1, limit_for(k.pages));
     freeze_and_reset();
 
     report_.note("directed: freeze while reading");
@@ -778,7 +793,7 @@ class Bench {
     k.pages = 1024;
     new_config(k.pages);
     offer_scan_ = make_scan(k);
-    while (!(active_ && active_->reads > 40) && !report_.stopped()) tick();
+    wait_reads(40, limit_for(k.pages));
     freeze_and_reset();
 
     report_.note("directed: reset while reading, start in the first cycle after");
@@ -786,7 +801,7 @@ class Bench {
     k.pages = 1024;
     new_config(k.pages);
     offer_scan_ = make_scan(k);
-    while (!(active_ && active_->reads > 60) && !report_.stopped()) tick();
+    wait_reads(60, limit_for(k.pages));
     reset_then_start();
   }
 

@@ -11,6 +11,7 @@ verilator --cc --exe --build --assert --x-assign unique --x-initial unique \
   -Wno-fatal --Mdir "$build/obj" -j "$jobs" \
   "$root/rtl/lint/bza_gc.vlt" -I"$root/rtl/include" -CFLAGS "-O2 -I$root/dv/model" \
   "$here/bza_gc_scan_bench.v" "$root/rtl/bza_gc_scan.v" "$root/rtl/bza_gc_axi_rd.v" \
+  "$root/rtl/bza_gc_out_stage.v" "$root/rtl/checkers/bza_gc_out_stage_chk.sv" \
   "$root/rtl/bza_fifo.v" "$root/rtl/bza_reg_slice.v" "$root/rtl/bza_ram_1r1w.v" \
   "$root/rtl/checkers/bza_gc_scan_chk.sv" "$root/rtl/checkers/bza_gc_axi_rd_chk.sv" \
   "$root/rtl/checkers/bza_reg_slice_chk.sv" \
