@@ -234,6 +234,15 @@ is dropped and the destination is released (GC_DROPPED). A request with equal
 source and destination, or with either PPA 0xFFFFFFFF, is answered ERROR and
 logged without a journal record.
 
+``gc_req_ready`` stays low until the journal has been started, because a
+record sequenced before that would carry the reset sequence number. The
+journal is started by CTRL.INIT, and ``gc_req_ready`` can rise 2 cycles after
+the access phase of that write. A replay also starts it when it finishes
+without a fatal error, and ``gc_req_ready`` can rise in the cycle after
+STATUS.REPLAY_DONE is set. Like the intake, the port is also closed while a
+replay runs, after a fatal error and after a power failure has been taken. A
+request offered while the port is closed waits there, and none is lost.
+
 The remap decision compares PPAs, so the source PPA of an accepted GC request
 must not be granted again until the request has been answered. Otherwise a
 write that reuses the PPA for the same LPN would make a stale remap land.
@@ -623,7 +632,9 @@ and no port accepts a transfer. Reset clears every slot, lock, queue, counter
 and register to its reset value. The state after reset does not depend on the
 traffic that was in flight. The first transfer offered in the first cycle
 after ``rst_n`` rises is handled normally, but the intake stays closed until
-CTRL.INIT or a replay has run and CTRL.INTAKE_EN is set.
+CTRL.INIT or a replay has run and CTRL.INTAKE_EN is set, and the GC port
+stays closed until CTRL.INIT or a finished replay has started the journal. A
+GC request offered in the meantime waits at the port.
 
 Registers
 ---------

@@ -222,7 +222,11 @@ releases, and while they wait the journal writer starts no further record.
 RELEASE records never enter the apply queue or the backlog.
 
 ``bza_cs_gc`` holds the four GC requests. A request with equal or unmapped
-PPAs leaves on ``cs_gc_err_*`` to the apply engine, which answers ERROR.
+PPAs leaves on ``cs_gc_err_*`` to the apply engine, which answers ERROR. The
+queue takes a request only while the journal is open, which the sequencer
+records at CTRL.INIT or at ``rp_init_valid``, and while ``rp_busy``,
+``cr_fatal`` and ``pw_freeze`` are low. ``gc_req_ready`` is the AND of that
+and a registered not-full flag, so it leaves the block after one gate level.
 
 After ``pw_freeze`` no normal record starts. Once ``jw_idle`` shows that every
 sequenced record is durable or failed, exactly one summary is sequenced. Its

@@ -803,6 +803,8 @@ module bza_awc_top (
       .rp_init_valid(rp_init_valid),
       .rp_stop_off(rp_stop_off),
       .rp_stop_seq(rp_stop_seq),
+      .rp_busy(rp_busy),
+      .cr_fatal(cr_fatal),
       .ap_applied_valid(ap_applied_valid),
       .pw_freeze(pw_freeze),
       .jw_idle(jw_idle),

@@ -46,6 +46,8 @@ module bza_commit_seq (
     rp_init_valid,
     rp_stop_off,
     rp_stop_seq,
+    rp_busy,
+    cr_fatal,
     ap_applied_valid,
     pw_freeze,
     jw_idle,
@@ -119,6 +121,8 @@ module bza_commit_seq (
   input wire rp_init_valid;
   input wire [BZA_RING_OFF_W-1:0] rp_stop_off;
   input wire [BZA_SEQ_W-1:0] rp_stop_seq;
+  input wire rp_busy;
+  input wire cr_fatal;
   input wire ap_applied_valid;
   input wire pw_freeze;
   input wire jw_idle;
@@ -373,6 +377,9 @@ module bza_commit_seq (
       .gc_req_lpn(gc_req_lpn),
       .gc_req_src_ppa(gc_req_src_ppa),
       .gc_req_dst_ppa(gc_req_dst_ppa),
+      .journal_open(journal_open_q),
+      .rp_busy(rp_busy),
+      .cr_fatal(cr_fatal),
       .pw_freeze(pw_freeze),
       .head_valid(gc_head_valid),
       .head_tag(gc_head_tag),

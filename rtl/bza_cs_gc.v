@@ -9,6 +9,9 @@ module bza_cs_gc (
     gc_req_lpn,
     gc_req_src_ppa,
     gc_req_dst_ppa,
+    journal_open,
+    rp_busy,
+    cr_fatal,
     pw_freeze,
     head_valid,
     head_tag,
@@ -42,6 +45,9 @@ module bza_cs_gc (
   input wire [BZA_LPN_W-1:0] gc_req_lpn;
   input wire [BZA_PPA_W-1:0] gc_req_src_ppa;
   input wire [BZA_PPA_W-1:0] gc_req_dst_ppa;
+  input wire journal_open;
+  input wire rp_busy;
+  input wire cr_fatal;
   input wire pw_freeze;
   output wire head_valid;
   output wire [BZA_GC_TAG_W-1:0] head_tag;
@@ -65,9 +71,15 @@ module bza_cs_gc (
   wire request_bad = (gc_req_src_ppa == gc_req_dst_ppa) || (gc_req_src_ppa == BZA_PPA_NONE)
       || (gc_req_dst_ppa == BZA_PPA_NONE);
 
+  // Open the port only while the journal runs
+  // A request taken before CTRL.INIT or a finished replay has set the tail
+  // would be sequenced from the reset values, so the port waits for that, and
+  // it closes again while a replay runs and after a fatal error.
+  wire port_open = journal_open && !rp_busy && !cr_fatal && !pw_freeze;
+
   reg ready_q;
   wire push = gc_req_valid && gc_req_ready;
-  assign gc_req_ready = ready_q && !pw_freeze;
+  assign gc_req_ready = ready_q && port_open;
 
   // Queue requests
   wire fifo_valid;

@@ -22,6 +22,8 @@ module bza_commit_seq_summary_formal (
     rp_init_valid,
     rp_stop_off,
     rp_stop_seq,
+    rp_busy,
+    cr_fatal,
     ap_applied_valid,
     pw_freeze,
     jw_idle,
@@ -71,6 +73,8 @@ module bza_commit_seq_summary_formal (
   input logic rp_init_valid;
   input logic [BZA_RING_OFF_W-1:0] rp_stop_off;
   input logic [BZA_SEQ_W-1:0] rp_stop_seq;
+  input logic rp_busy;
+  input logic cr_fatal;
   input logic ap_applied_valid;
   input logic pw_freeze;
   input logic jw_idle;
@@ -164,6 +168,8 @@ module bza_commit_seq_summary_formal (
       .rp_init_valid(rp_init_valid),
       .rp_stop_off(rp_stop_off),
       .rp_stop_seq(rp_stop_seq),
+      .rp_busy(rp_busy),
+      .cr_fatal(cr_fatal),
       .ap_applied_valid(ap_applied_valid),
       .pw_freeze(pw_freeze),
       .jw_idle(jw_idle),

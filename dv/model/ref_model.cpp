@@ -31,6 +31,7 @@ void RefModel::start(uint64_t head_seq, uint32_t head_off, uint32_t retry_limit)
   completed_prefix_ = head_seq;
   tail_off_ = head_off;
   retry_limit_ = retry_limit;
+  journal_started_ = true;
 }
 
 void RefModel::set_initial(uint32_t lpn, uint32_t ppa) {
@@ -509,6 +510,12 @@ void RefModel::on_release(uint32_t ppa, uint32_t reason, uint64_t seq) {
 
 void RefModel::on_gc_req(const GcReq& req, uint64_t cycle) {
   if (gc_.count(req.tag)) report_.fail("testbench reused GC tag %u while in flight", req.tag);
+  if (replaying_ && cycle <= replay_running_until_)
+    report_.fail("GC tag %u taken at cycle %" PRIu64 " while the replay runs", req.tag, cycle);
+  else if (replaying_)
+    taken_in_replay_.push_back({req.tag, cycle});
+  else if (!journal_started_)
+    report_.fail("GC tag %u taken at cycle %" PRIu64 " before the journal was started", req.tag, cycle);
   GcEntry entry;
   entry.req = req;
   entry.accept_cycle = cycle;
@@ -521,6 +528,25 @@ void RefModel::on_gc_req(const GcReq& req, uint64_t cycle) {
     ledger_[req.dst] = PpaEntry{PpaState::kGcHeld, nullptr, -1};
   }
   gc_[req.tag] = entry;
+}
+
+void RefModel::on_replay_running(uint64_t cycle) {
+  replay_running_until_ = std::max(replay_running_until_, cycle);
+  for (const auto& taken : taken_in_replay_)
+    if (taken.second <= cycle)
+      report_.fail("GC tag %u taken at cycle %" PRIu64 " while the replay runs (still busy at %" PRIu64 ")",
+                   taken.first, taken.second, cycle);
+  taken_in_replay_.erase(std::remove_if(taken_in_replay_.begin(), taken_in_replay_.end(),
+                                        [cycle](const std::pair<uint8_t, uint64_t>& taken) {
+                                          return taken.second <= cycle;
+                                        }),
+                         taken_in_replay_.end());
+}
+
+void RefModel::on_replay_done() {
+  replaying_ = false;
+  journal_started_ = true;
+  taken_in_replay_.clear();
 }
 
 void RefModel::on_gc_rsp(uint8_t tag, uint32_t result) {

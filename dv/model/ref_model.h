@@ -154,6 +154,15 @@ class RefModel {
   void on_l2p_write(uint32_t lpn, uint32_t value, uint64_t aw_cycle, uint64_t cycle);
   void on_read_error_injected() { read_errors_allowed++; }
 
+  // Journal start and replay
+  // The GC port takes no request before INIT or a finished replay has started
+  // the journal, and none while a replay runs. The testbench sees the end of a
+  // replay only by polling STATUS, so a request taken while the replay counts
+  // as running is judged once a poll has shown the replay still busy after it.
+  void on_replay_start() { replaying_ = true; }
+  void on_replay_running(uint64_t cycle);
+  void on_replay_done();
+
   // Power failure
   // A host read accepted before the power failure either completes in full,
   // under the same rules as before it, or is never completed. A read ended at
@@ -233,6 +242,10 @@ class RefModel {
   std::unordered_map<uint16_t, uint32_t> prog_tags_;
   std::deque<ExpectedRelease> releases_;
   std::map<uint8_t, GcEntry> gc_;
+  bool journal_started_ = false;
+  bool replaying_ = false;
+  uint64_t replay_running_until_ = 0;
+  std::vector<std::pair<uint8_t, uint64_t>> taken_in_replay_;
   Command* open_read_ = nullptr;
   uint64_t power_fail_cycle_ = UINT64_MAX;
   size_t reads_after_power_fail_ = 0;

@@ -302,8 +302,10 @@ bool Env::bring_up(bool enable_intake) {
     report.fail("L2P_BASE_LO reads 0x%08x, expected 0x%08x", base, (uint32_t)l2p_base & 0xFFFFF000u);
 
   // Start a fresh journal at the head
-  apb_write(reg::kCtrl, reg::kCtrlInit);
+  // The model starts first, because the GC port may take a waiting request
+  // before the write returns.
   model->start(head_seq, head_off, 3);
+  apb_write(reg::kCtrl, reg::kCtrlInit);
   parse_off = head_off;
   journal_start_off = head_off;
   journal_start_seq = head_seq;

@@ -466,10 +466,8 @@ void test_reset_traffic(Env& env) {
   uint64_t until = env.cycle + 200;
   env.run_until([&] { return env.flash.stray.empty() || env.cycle >= until; }, 300, "the stray completion");
   if (!env.flash.stray.empty()) env.report.fail("stray program completion not taken within 200 cycles");
-  env.run_until([&] { return (env.host.gc_queued() == 0 && !env.model->gc_tag_in_flight(bad.tag)) || env.cycle >= until; },
-                300, "the GC error response");
-  if (env.host.gc_queued() != 0 || env.model->gc_tag_in_flight(bad.tag))
-    env.report.fail("GC request with equal source and destination not answered within 200 cycles");
+  env.run_until([&] { return env.cycle >= until; }, 300, "200 cycles after reset");
+  if (env.host.gc_queued() != 1) env.report.fail("GC request taken after reset before INIT");
   if (!env.model->commands().empty()) env.report.fail("descriptor accepted after reset before INIT");
 
   bool unknown = false, gc_error = false;
@@ -480,9 +478,15 @@ void test_reset_traffic(Env& env) {
     gc_error |= entry.code == reg::kErrGc && entry.detail == bad.tag;
   }
   if (!unknown) env.report.fail("no UNKNOWN_PROG_TAG entry for program tag 5 after reset");
-  if (!gc_error) env.report.fail("no GC_ERROR entry for GC tag 0x%02x after reset", bad.tag);
+  if (gc_error) env.report.fail("GC_ERROR entry for GC tag 0x%02x before INIT", bad.tag);
 
+  // Answer the waiting GC request once INIT has started the journal
   env.bring_up();
+  env.run_until([&] { return env.host.gc_queued() == 0 && !env.model->gc_tag_in_flight(bad.tag); }, 200,
+                "the GC error response after INIT");
+  gc_error = false;
+  for (const ErrlogEntry& entry : env.read_errlog()) gc_error |= entry.code == reg::kErrGc && entry.detail == bad.tag;
+  if (!gc_error) env.report.fail("no GC_ERROR entry for GC tag 0x%02x after INIT", bad.tag);
   push_random(env, 200, 0.3, 0.05, 30);
   finish_drained(env, 400000);
 }

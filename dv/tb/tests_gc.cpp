@@ -950,6 +950,191 @@ void test_unknown_prog_tag(Env& env) {
   env.report.note("%zu stray completions logged and dropped", strays.size());
 }
 
+// GC requests offered before INIT, during a replay and as the replay ends
+
+// Offer one malformed and several landing requests on mapped LPNs
+std::vector<GcReq> offer_waiting_gc(Env& env, int count) {
+  std::vector<GcReq> offered;
+  for (int i = 0; i < count; i++) {
+    uint32_t lpn = (env.chunks[i % env.chunks.size()] << 5) | (uint32_t)(2 * i + 1);
+    uint32_t source = env.model->current(lpn);
+    if (source == kPpaNone) {
+      ensure_mapped(env, lpn);
+      source = env.model->current(lpn);
+    }
+    GcReq req{env.next_gc_tag(), lpn, source, i == 0 ? source : env.next_gc_ppa++};
+    env.host.push_gc(req);
+    offered.push_back(req);
+  }
+  return offered;
+}
+
+// Wait until every offered request is answered and check each answer against the model
+void expect_all_answered(Env& env, Monitor& monitor, const std::vector<GcReq>& offered, uint64_t opened,
+                         const char* when) {
+  monitor.run_until(
+      [&] {
+        for (const GcReq& req : offered)
+          if (env.model->gc_tag_in_flight(req.tag)) return false;
+        return env.host.gc_queued() == 0;
+      },
+      20000, when);
+  if (!env.ok()) return;
+  size_t landed = 0;
+  uint64_t first = UINT64_MAX;
+  for (const GcReq& req : offered) {
+    const GcEvent* seen = nullptr;
+    for (const GcEvent& event : monitor.gcs)
+      if (event.req.tag == req.tag && event.accept >= opened) seen = &event;
+    if (!seen) {
+      env.report.fail("GC tag %u offered before %s was not taken after it", req.tag, when);
+      continue;
+    }
+    first = std::min(first, seen->accept);
+    landed += seen->result == kGcLanded;
+  }
+  if (landed + 1 != offered.size())
+    env.report.fail("%zu of %zu GC requests offered before %s landed, expected all but the malformed one", landed,
+                    offered.size(), when);
+  env.report.note("%zu GC requests waited for %s, first taken %" PRIu64 " cycles after it", offered.size(), when,
+                  first == UINT64_MAX ? 0 : first - opened);
+}
+
+void test_gc_journal_start(Env& env) {
+  env.power_up();
+  env.pick_chunks(8);
+  env.init_table();
+
+  // Collect port events on every cycle, also inside the register accesses
+  Monitor monitor(env);
+  struct Hooks {
+    Env& env;
+    ~Hooks() {
+      env.step_hook = nullptr;
+      env.dispatch_hook = nullptr;
+    }
+  } hooks{env};
+  env.step_hook = [&] { monitor.collect(); };
+
+  // Offer requests from the first cycle after reset, and keep them waiting through the register writes
+  std::vector<GcReq> before_init = offer_waiting_gc(env, 6);
+  monitor.run(env.rng.uniform(150, 300));
+  if (env.host.gc_queued() != before_init.size())
+    env.report.fail("%zu of %zu GC requests taken before INIT", before_init.size() - env.host.gc_queued(),
+                    before_init.size());
+  uint64_t init_at = env.cycle;
+  env.bring_up(true);
+  expect_all_answered(env, monitor, before_init, init_at, "INIT");
+
+  // Write and remap under traffic, then drain
+  uint64_t when = env.cycle;
+  for (int i = 0; i < 60; i++) env.host.push(env.random_desc(0.2, 0.0), when += env.rng.uniform(5, 40));
+  for (int i = 0; i < 12 && env.ok(); i++) {
+    monitor.run(env.rng.uniform(20, 120));
+    GcReq req;
+    if (env.random_gc(&req, 0.0)) env.host.push_gc(req);
+  }
+  finish_monitored(env, monitor, 400000);
+  if (!env.ok()) return;
+
+  // Checkpoint at the tail, so the replay walks no record and zeroes the whole ring
+  uint64_t end_seq = env.model->next_seq();
+  uint32_t end_off = env.model->tail_offset();
+  std::vector<std::pair<uint32_t, uint32_t>> table;
+  for (uint32_t chunk : env.chunks)
+    for (uint32_t mu = 0; mu < kChunkMus; mu++) table.push_back({(chunk << 5) | mu, env.model->current((chunk << 5) | mu)});
+  env.report.note("journal ends at seq 0x%" PRIx64 " offset %u", end_seq, end_off);
+
+  // Reset with the persistent ring and the table kept, and start a model at the checkpoint
+  env.assert_reset();
+  env.run(env.rng.uniform(2, 12));
+  env.head_off = end_off;
+  env.head_seq = end_seq;
+  env.reset_models();
+  env.journal_start_off = end_off;
+  env.journal_start_seq = end_seq;
+  for (const auto& entry : table) env.model->set_initial(entry.first, entry.second);
+  env.release_reset();
+
+  // Watch the ports while the replay runs
+  uint64_t zero_beats = 0;
+  env.dispatch_hook = [&] {
+    if (env.host.gc_req_fire) env.model->on_gc_req(env.host.gc_req, env.cycle);
+    if (env.host.gc_rsp_fire) env.model->on_gc_rsp(env.host.gc_rsp_tag, env.host.gc_rsp_result);
+    for (const WriteBurst& burst : env.dram.done_writes) {
+      if (burst.id == 2 && env.dram.in_ring(burst.addr))
+        zero_beats += burst.beats;
+      else
+        env.report.fail("write ID %u at 0x%010" PRIx64 " while the replay runs", burst.id, burst.addr);
+    }
+    if (env.host.desc_fire || env.host.cpl_fire || env.host.rel_fire || env.flash.grant_fire || env.flash.req_fire)
+      env.report.fail("host or flash transfer while the replay runs");
+  };
+
+  // Offer requests from the first cycle after reset, through the setup and the whole replay
+  std::vector<GcReq> in_replay = offer_waiting_gc(env, 6);
+  env.apb_write(reg::kL2pBaseLo, (uint32_t)env.l2p_base & 0xFFFFF000u);
+  env.apb_write(reg::kL2pBaseHi, (uint32_t)(env.l2p_base >> 32) & 0xFF);
+  env.apb_write(reg::kJnlBaseLo, (uint32_t)env.jnl_base & 0xFFFFF000u);
+  env.apb_write(reg::kJnlBaseHi, (uint32_t)(env.jnl_base >> 32) & 0xFF);
+  env.apb_write(reg::kHeadOff, end_off);
+  env.apb_write(reg::kHeadSeqLo, (uint32_t)end_seq);
+  env.apb_write(reg::kHeadSeqHi, (uint32_t)(end_seq >> 32));
+  monitor.run(env.rng.uniform(50, 200));
+  if (env.host.gc_queued() != in_replay.size())
+    env.report.fail("%zu GC requests taken after reset before the replay", in_replay.size() - env.host.gc_queued());
+
+  // Poll STATUS back to back, telling the model each time the replay is still busy
+  env.model->on_replay_start();
+  env.apb_write(reg::kCtrl, BZA_CTRL_REPLAY_START_MASK);
+  uint64_t started = env.cycle;
+  uint64_t done_at = 0;
+  int busy_polls = 0;
+  while (env.ok() && env.cycle < started + 200000) {
+    uint64_t before = env.cycle;
+    uint32_t status = env.apb_read(reg::kStatus);
+    if (status & BZA_STATUS_REPLAY_DONE_MASK) {
+      done_at = before;
+      break;
+    }
+    if (status & BZA_STATUS_REPLAY_BUSY_MASK) {
+      env.model->on_replay_running(before);
+      busy_polls++;
+    }
+  }
+  if (!done_at) {
+    env.report.fail("replay not done %" PRIu64 " cycles after REPLAY_START", env.cycle - started);
+    return;
+  }
+  env.model->on_replay_done();
+  env.dispatch_hook = nullptr;
+  env.report.note("replay zeroed %" PRIu64 " ring beats in %" PRIu64 " cycles, %d STATUS polls saw it busy", zero_beats,
+                  done_at - started, busy_polls);
+  if (busy_polls < 10) env.report.fail("only %d STATUS polls saw the replay busy", busy_polls);
+  if (zero_beats != kRingBeats)
+    env.report.fail("replay zeroed %" PRIu64 " ring beats, expected the whole ring of %u", zero_beats, kRingBeats);
+  uint64_t stop_seq = env.apb_read64(BZA_REG_REPLAY_STOP_SEQ_LO);
+  uint32_t stop_off = env.apb_read(BZA_REG_REPLAY_STOP_OFF) & 0x3FFF;
+  if (stop_seq != end_seq || stop_off != end_off)
+    env.report.fail("replay stopped at seq 0x%" PRIx64 " offset %u, expected the checkpoint 0x%" PRIx64 " offset %u",
+                    stop_seq, stop_off, end_seq, end_off);
+  env.model->start(end_seq, end_off, 3);
+  expect_all_answered(env, monitor, in_replay, done_at, "the end of the replay");
+
+  // Carry on with traffic from the stop point
+  env.apb_write(reg::kCtrl, reg::kCtrlIntakeEn);
+  when = env.cycle;
+  for (int i = 0; i < 40; i++) env.host.push(env.random_desc(0.2, 0.0), when += env.rng.uniform(5, 40));
+  for (int i = 0; i < 8 && env.ok(); i++) {
+    monitor.run(env.rng.uniform(20, 120));
+    GcReq req;
+    if (env.random_gc(&req, 0.0)) env.host.push_gc(req);
+  }
+  if (!monitor.drain(400000)) return;
+  env.final_checks();
+  check_model_counters(env);
+}
+
 TestRegistrar gc_vs_prefetch("gc_vs_prefetch", test_gc_vs_prefetch);
 TestRegistrar gc_double_remap("gc_double_remap", test_gc_double_remap);
 TestRegistrar gc_reverse_writes("gc_reverse_writes", test_gc_reverse_writes);
@@ -959,6 +1144,7 @@ TestRegistrar fail_abort_outstanding("fail_abort_outstanding", test_fail_abort_o
 TestRegistrar fail_random("fail_random", test_fail_random);
 TestRegistrar fail_random_overlap("fail_random_overlap", test_fail_random_overlap);
 TestRegistrar unknown_prog_tag("unknown_prog_tag", test_unknown_prog_tag);
+TestRegistrar gc_journal_start("gc_journal_start", test_gc_journal_start);
 
 }  // namespace
 }  // namespace bza

@@ -506,13 +506,9 @@ void PowerHarness::reset_with_accesses() {
   if (env.apb.rdata != reg::kIdValue || env.apb.slverr)
     env.report.fail("first APB read after reset returned 0x%08x slverr %d", env.apb.rdata, env.apb.slverr);
   uint64_t until = env.cycle + 200;
-  env.run_until([&] { return (env.flash.stray.empty() && env.host.gc_queued() == 0 &&
-                              !env.model->gc_tag_in_flight(bad.tag)) ||
-                             env.cycle >= until; },
-                300, "the stray completion and the GC error response");
+  env.run_until([&] { return env.cycle >= until; }, 300, "200 cycles after reset");
   if (!env.flash.stray.empty()) env.report.fail("stray program completion not taken within 200 cycles after reset");
-  if (env.host.gc_queued() != 0 || env.model->gc_tag_in_flight(bad.tag))
-    env.report.fail("GC request with equal source and destination not answered within 200 cycles after reset");
+  if (env.host.gc_queued() != 1) env.report.fail("GC request taken after reset before replay");
   if (!env.model->commands().empty()) env.report.fail("descriptor accepted after reset before replay");
   bool unknown = false, gc_error = false;
   for (const ErrlogEntry& entry : env.read_errlog()) {
@@ -520,7 +516,9 @@ void PowerHarness::reset_with_accesses() {
     gc_error |= entry.code == reg::kErrGc && entry.detail == bad.tag;
   }
   if (!unknown) env.report.fail("no UNKNOWN_PROG_TAG entry for program tag %u after reset", stray_tag);
-  if (!gc_error) env.report.fail("no GC_ERROR entry for GC tag 0x%02x after reset", bad.tag);
+  if (gc_error) env.report.fail("GC_ERROR entry for GC tag 0x%02x before replay", bad.tag);
+
+  // Withdraw the waiting GC request, since this harness offers none during replay
   env.host.reset();
   env.report.note("reset with an access on every port in its first cycle");
 }

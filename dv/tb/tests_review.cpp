@@ -104,10 +104,9 @@ void test_reset_mid_traffic(Env& env) {
     if (env.host.desc_fire) env.report.fail("descriptor accepted in the first cycle after reset");
     env.run_until([&] { return env.apb.done; }, 10, "the first APB write after reset");
     if (env.apb.slverr) env.report.fail("first APB write after reset answered PSLVERR");
-    env.run_until([&] { return env.flash.stray.empty() && env.host.gc_queued() == 0; }, 200,
-                  "the stray completion and the GC request");
-    env.run_until([&] { return !env.model->gc_tag_in_flight(bad.tag); }, 200, "the GC error response");
-    env.run(20);
+    env.run_until([&] { return env.flash.stray.empty(); }, 200, "the stray completion");
+    env.run(200);
+    if (env.host.gc_queued() != 1) env.report.fail("GC request taken after reset before INIT");
 
     // Check that nothing from the reset cycles reached a register, the log or a port
     uint32_t ctrl = env.apb_read(BZA_REG_CTRL);
@@ -128,19 +127,21 @@ void test_reset_mid_traffic(Env& env) {
     for (const ErrlogEntry& entry : log) {
       if (entry.code == BZA_ERR_UNKNOWN_PROG_TAG && entry.detail == stray_tag)
         unknown = true;
-      else if (entry.code == BZA_ERR_GC_ERROR && entry.detail == bad.tag)
-        gc_error = true;
       else
         env.report.fail("unexpected error log entry after reset: code %u tag 0x%04x detail 0x%08x", entry.code,
                         entry.tag, entry.detail);
     }
-    if (!unknown || !gc_error)
-      env.report.fail("first-cycle stray completion logged %d, malformed GC logged %d", unknown, gc_error);
+    if (!unknown) env.report.fail("first-cycle stray completion not logged");
     env.apb_write(BZA_REG_IRQ_STATUS, BZA_IRQ_ALL_MASK);
     env.apb_write(BZA_REG_IRQ_ENABLE, 0);
 
-    // Start again and check the restart with traffic
+    // Start again, which lets the waiting GC request in, and check the restart with traffic
     env.bring_up();
+    env.run_until([&] { return env.host.gc_queued() == 0 && !env.model->gc_tag_in_flight(bad.tag); }, 200,
+                  "the GC error response after INIT");
+    for (const ErrlogEntry& entry : env.read_errlog())
+      gc_error |= entry.code == BZA_ERR_GC_ERROR && entry.detail == bad.tag;
+    if (!gc_error) env.report.fail("malformed GC request offered before INIT not logged after it");
     push_random(env, 60, 0.3, 0.0, 30);
     if (!env.drain(200000)) return;
     env.final_checks();

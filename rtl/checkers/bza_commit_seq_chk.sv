@@ -35,6 +35,8 @@ module bza_commit_seq_chk (
     cr_head_off,
     cr_init,
     rp_init_valid,
+    rp_busy,
+    cr_fatal,
     pw_freeze,
     offered_q,
     cs_tail,
@@ -86,6 +88,8 @@ module bza_commit_seq_chk (
   input logic [BZA_RING_OFF_W-1:0] cr_head_off;
   input logic cr_init;
   input logic rp_init_valid;
+  input logic rp_busy;
+  input logic cr_fatal;
   input logic pw_freeze;
   input logic offered_q;
   input logic [BZA_RING_OFF_W-1:0] cs_tail;
@@ -241,6 +245,18 @@ module bza_commit_seq_chk (
   else $error("apply backlog %0d over its limit", cs_backlog);
 
   // GC port
+  // The checker keeps its own record of the journal start.
+  logic started;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) started <= 1'b0;
+    else if (init_now) started <= 1'b1;
+  end
+
+  gc_closed_until_started :
+  assert property (@(posedge clk) disable iff (!rst_n) gc_req_ready |-> started && !rp_busy && !cr_fatal)
+  else
+    $error("GC request can be taken before the journal started, in replay or after a fatal error");
+
   gc_closed_when_frozen :
   assert property (@(posedge clk) disable iff (!rst_n) pw_freeze |-> !gc_req_ready)
   else $error("GC request taken after the freeze");

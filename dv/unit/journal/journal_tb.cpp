@@ -973,6 +973,7 @@ void Bench::ObserveReleases() {
 void Bench::ObserveGc() {
   if (top_->gc_req_valid && top_->gc_req_ready) {
     if (freeze_) report_.fail("GC request taken after the freeze");
+    if (!journal_open_) report_.fail("GC request taken before the journal was started");
     if (gc_req_.bad)
       gc_bad_.push_back(gc_req_);
     else
@@ -1211,6 +1212,9 @@ bool Bench::RunPhase(const Phase& phase) {
       ResetBlock(2 + static_cast<int>(rng_() % 6));
       reset_done = true;
       allocated_ = completed_;
+
+      // Start the journal again at the reset values, which reopens the GC port
+      init_now_ = true;
       force_alloc_ = true;
       Drive();
       force_alloc_ = false;

@@ -302,6 +302,8 @@ module tb_journal_unit (
       .rp_init_valid(rp_init_valid),
       .rp_stop_off(rp_stop_off),
       .rp_stop_seq(rp_stop_seq),
+      .rp_busy(1'b0),
+      .cr_fatal(1'b0),
       .ap_applied_valid(ap_applied_valid),
       .pw_freeze(pw_freeze),
       .jw_idle(jw_idle),
