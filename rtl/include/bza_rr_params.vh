@@ -68,6 +68,15 @@ localparam integer BZA_RR_BANKS = 2;
 localparam integer BZA_RR_COL_BITS = 512;
 localparam integer BZA_RR_BEAT_LLR_BITS = 1024;
 
+// Decoder memories and state slots
+localparam integer BZA_RR_POST_DEPTH = 128;
+localparam integer BZA_RR_POST_ADDR_W = 7;
+localparam integer BZA_RR_VALUE_DEPTH = 64;
+localparam integer BZA_RR_VALUE_ADDR_W = 6;
+localparam integer BZA_RR_STATE_ROWS = 4;
+localparam integer BZA_RR_STATE_ROW_W = 2;
+localparam integer BZA_RR_STATE_SLOT_W = 2;
+
 // Error log and counters
 localparam integer BZA_RR_ERR_W = 5;
 localparam integer BZA_RR_INFO_W = 32;
