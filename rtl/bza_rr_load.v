@@ -37,9 +37,13 @@ module bza_rr_load (
 
   `include "bza_rr_params.vh"
 
+  // Sizes, cut down only by the formal harnesses
+  parameter integer JOBS = BZA_RR_JOBS;
+  parameter integer BEATS = BZA_RR_BEATS;
+
   localparam integer QUEUE_W = BZA_RR_JOB_W + 1;
-  localparam integer QUEUE_CNT_W = $clog2(BZA_RR_JOBS + 1);
-  localparam [BZA_RR_BEAT_W-1:0] ALL_BEATS = BZA_RR_BEATS[BZA_RR_BEAT_W-1:0];
+  localparam integer QUEUE_CNT_W = $clog2(JOBS + 1);
+  localparam [BZA_RR_BEAT_W-1:0] ALL_BEATS = BEATS[BZA_RR_BEAT_W-1:0];
   localparam [BZA_RR_BEAT_W-1:0] LAST_BEAT = ALL_BEATS - 1'b1;
 
   // Load states
@@ -104,7 +108,7 @@ module bza_rr_load (
 
   bza_fifo #(
       .WIDTH(QUEUE_W),
-      .DEPTH(BZA_RR_JOBS)
+      .DEPTH(JOBS)
   ) u_queue (
       .clk(clk),
       .rst_n(rst_n),

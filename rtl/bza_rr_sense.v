@@ -40,7 +40,8 @@ module bza_rr_sense (
   parameter integer JOBS = BZA_RR_JOBS;
   parameter integer BEATS = BZA_RR_BEATS;
 
-  localparam integer TAGS = JOBS << BZA_RR_READ_W;
+  localparam integer READS = 1 << BZA_RR_READ_W;
+  localparam integer TAGS = JOBS * READS;
   localparam integer GROUP_W = BZA_RR_BEAT_W - 2;
   localparam integer ADDR_W = BZA_RR_JOB_W + GROUP_W;
   localparam integer DEPTH = 1 << ADDR_W;
@@ -96,6 +97,7 @@ module bza_rr_sense (
   integer job;
   integer stage;
   integer pick;
+  integer pick_read;
 
   // Watch for fl_idle
   reg fl_seen_q;
@@ -213,6 +215,8 @@ module bza_rr_sense (
   // another answer.
   reg fence_armed_q;
   reg [1:0] fence_q;
+  reg [JOBS-1:0] drain_job_found;
+  reg [BZA_RR_READ_W-1:0] drain_job_read[0:JOBS-1];
   reg drain_found;
   reg [BZA_RR_TAG_W-1:0] drain_tag;
 
@@ -232,13 +236,27 @@ module bza_rr_sense (
     end
   end
 
+  // Find the lowest released tag
+  // The search takes the lowest read of each job and then the lowest job,
+  // because one loop over all 128 tags synthesized to a chain that missed the
+  // clock on its way to the read state.
   always @(*) begin
+    for (pick = 0; pick < JOBS; pick = pick + 1) begin
+      drain_job_found[pick] = 1'b0;
+      drain_job_read[pick]  = {BZA_RR_READ_W{1'b0}};
+      for (pick_read = READS - 1; pick_read >= 0; pick_read = pick_read - 1) begin
+        if (tag_released[pick*READS+pick_read]) begin
+          drain_job_found[pick] = 1'b1;
+          drain_job_read[pick]  = pick_read[BZA_RR_READ_W-1:0];
+        end
+      end
+    end
     drain_found = 1'b0;
     drain_tag   = {BZA_RR_TAG_W{1'b0}};
-    for (pick = TAGS - 1; pick >= 0; pick = pick - 1) begin
-      if (tag_released[pick]) begin
+    for (pick = JOBS - 1; pick >= 0; pick = pick - 1) begin
+      if (drain_job_found[pick]) begin
         drain_found = 1'b1;
-        drain_tag   = pick[BZA_RR_TAG_W-1:0];
+        drain_tag   = {pick[BZA_RR_JOB_W-1:0], drain_job_read[pick]};
       end
     end
   end
@@ -249,10 +267,19 @@ module bza_rr_sense (
   wire answer_valid = (head_pop && head_answer) || drain_end;
   wire [BZA_RR_TAG_W-1:0] answer_tag = drain_end ? drain_tag : head_tag;
   wire [BZA_RR_JOB_W-1:0] answer_job = answer_tag[BZA_RR_TAG_W-1-:BZA_RR_JOB_W];
-  wire answer_failed = !drain_end && head_failed;
-  wire [BZA_RR_SOFT_W-1:0] answer_count = job_answered[answer_job] + 1'b1;
-  wire answer_done = answer_valid && answer_count == job_expected[answer_job];
-  wire answer_set_fail = job_failed[answer_job] || answer_failed;
+
+  // Count the answer for both candidates
+  // The set state of the head beat's job and of the drained read's job is
+  // read before the late choice between them, which then only selects the
+  // result. Read through the chosen job, the count missed the clock.
+  wire [BZA_RR_JOB_W-1:0] drain_job = drain_tag[BZA_RR_TAG_W-1-:BZA_RR_JOB_W];
+  wire [BZA_RR_SOFT_W-1:0] head_count = job_answered[head_job] + 1'b1;
+  wire [BZA_RR_SOFT_W-1:0] drain_count = job_answered[drain_job] + 1'b1;
+  wire head_done = head_count == job_expected[head_job];
+  wire drain_done = drain_count == job_expected[drain_job];
+  wire [BZA_RR_SOFT_W-1:0] answer_count = drain_end ? drain_count : head_count;
+  wire answer_done = drain_end ? drain_done : head_pop && head_answer && head_done;
+  wire answer_set_fail = drain_end ? job_failed[drain_job] : job_failed[head_job] || head_failed;
 
   wire [BZA_RR_JOB_W-1:0] issue_job = seq_issue_tag[BZA_RR_TAG_W-1-:BZA_RR_JOB_W];
 

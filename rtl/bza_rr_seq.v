@@ -224,6 +224,7 @@ module bza_rr_seq (
   reg iss_soft;
   reg [READ_W-1:0] iss_index;
   reg [SOFT_W-1:0] iss_set_reads;
+  reg [BZA_RR_PAGE_W-1:0] iss_page;
   wire slice_ready;
 
   wire iss_advance = !iss_valid || slice_ready;
@@ -241,9 +242,11 @@ module bza_rr_seq (
       iss_soft <= 1'b0;
       iss_index <= {READ_W{1'b0}};
       iss_set_reads <= {SOFT_W{1'b0}};
+      iss_page <= {BZA_RR_PAGE_W{1'b0}};
     end else begin
       if (pick_take) begin
         pick_last <= pick_job;
+        iss_page  <= job_hist_index[pick_job][BZA_RR_PAGE_W-1:0];
       end
       if (iss_advance) begin
         iss_valid <= pick_take;
@@ -264,9 +267,12 @@ module bza_rr_seq (
 
   // Read the retry table and shift the soft offsets
   // Read r of a soft set moves every offset by 0, +D1, -D1, +D2, -D2, +D3
-  // or -D3, saturated to the signed 8-bit range.
+  // or -D3, saturated to the signed 8-bit range. The table takes the page
+  // from this stage's own register, the low bits of the history index,
+  // because the page through the job table's mux left no time for the table
+  // read and the add.
   assign seq_issue_job = iss_job;
-  assign seq_tbl_page  = job_issue_page;
+  assign seq_tbl_page  = iss_page;
   assign seq_tbl_step  = iss_step;
 
   reg [DELTA_W-1:0] iss_delta;

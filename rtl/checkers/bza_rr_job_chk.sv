@@ -314,8 +314,11 @@ module bza_rr_job_chk (
   else $error("host tag of job %0d differs from its request", out_tag_job);
 
   // Cases worth seeing
+  c_table_full :
   cover property (@(posedge clk) disable iff (!rst_n) &used);
+  c_take_and_free :
   cover property (@(posedge clk) disable iff (!rst_n) take && out_free_valid);
+  c_history_hit :
   cover property (@(posedge clk) disable iff (!rst_n) job_ev_hist_hit);
 
 endmodule

@@ -194,6 +194,30 @@ module bza_rr_load_chk (
       sns_row_data_valid && !ld_start_soft |-> high_counts == '0)
   else $error("hard row holds a count above 1");
 
+  // A load reaches its start request within LOAD_CYCLES of its claim, with
+  // every row taken within ten cycles of its request
+  localparam integer LOAD_CYCLES = 10 * BZA_RR_BEATS + 4;
+  logic loading;
+  int   load_cycles;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loading <= 1'b0;
+      load_cycles <= 0;
+    end else if (ld_claim_valid) begin
+      loading <= 1'b1;
+      load_cycles <= 0;
+    end else if (ld_start_valid) begin
+      loading <= 1'b0;
+    end else if (loading) begin
+      load_cycles <= load_cycles + 1;
+    end
+  end
+
+  load_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) load_cycles < LOAD_CYCLES)
+  else $error("load ran %0d cycles without its start request", load_cycles);
+
   // Coverage
   c_load_while_decoding :
   cover property (@(posedge clk) disable iff (!rst_n) ld_wr_valid && dec_bank_free == '0);

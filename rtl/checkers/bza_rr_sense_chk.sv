@@ -43,7 +43,10 @@ module bza_rr_sense_chk (
     bank_rd_data,
     slot_q,
     fence_armed_q,
-    fence_q
+    fence_q,
+    head_tag,
+    answer_valid,
+    answer_tag
 );
 
   `include "bza_rr_params.vh"
@@ -55,6 +58,7 @@ module bza_rr_sense_chk (
   localparam integer DEPTH = 1 << ADDR_W;
   localparam integer ROW = BZA_RR_ROW_BITS;
   localparam integer LOADER_WAIT_MAX = 9;
+  localparam integer HEAD_WAIT = 4;
 
   input logic clk;
   input logic rst_n;
@@ -99,6 +103,9 @@ module bza_rr_sense_chk (
   input logic [2:0] slot_q;
   input logic fence_armed_q;
   input logic [1:0] fence_q;
+  input logic [BZA_RR_TAG_W-1:0] head_tag;
+  input logic answer_valid;
+  input logic [BZA_RR_TAG_W-1:0] answer_tag;
 
   // The checker samples rst_n on the clock to check reset behaviour
   /* verilator lint_off SYNCASYNCNET */
@@ -395,6 +402,67 @@ module bza_rr_sense_chk (
     end
   end
 
+  // Reads answered once, writes only for open reads and sets
+  // A read is answered once between its issue and the next issue of its
+  // tag. A beat is written only for its own job while its read is open, and
+  // a write-back only while its job's set is open.
+  logic tag_answered[TAGS];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int tag = 0; tag < TAGS; tag++) begin
+        tag_answered[tag] <= 1'b0;
+      end
+    end else begin
+      if (answer_valid) begin
+        tag_answered[answer_tag] <= 1'b1;
+      end
+      if (seq_issue_valid) begin
+        tag_answered[seq_issue_tag] <= 1'b0;
+      end
+    end
+  end
+
+  answer_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      answer_valid |-> tag_issued[answer_tag] && !tag_answered[answer_tag])
+  else $error("tag %0d answered while not outstanding", answer_tag);
+
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank_owner
+      wire [BZA_RR_JOB_W-1:0] writeback_job =
+          bank_writeback_addr[bank*ADDR_W+ADDR_W-1-:BZA_RR_JOB_W];
+
+      write_own_open_read :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          intake_grant[bank] |-> tag_issued[head_tag] && !tag_answered[head_tag] &&
+          head_addr[ADDR_W-1-:BZA_RR_JOB_W] == head_tag[BZA_RR_TAG_W-1-:BZA_RR_JOB_W] &&
+          set_open[head_tag[BZA_RR_TAG_W-1-:BZA_RR_JOB_W]])
+      else $error("bank %0d written for tag %0d, which has no open read", bank, head_tag);
+
+      writeback_open_set :
+      assert property (@(posedge clk) disable iff (!rst_n) bank_writeback[bank] |-> set_open[writeback_job])
+      else $error("bank %0d written back for job %0d, whose set is closed", bank, writeback_job);
+    end
+  endgenerate
+
+  // The head beat leaves the intake queue within HEAD_WAIT cycles
+  int head_wait;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_wait <= 0;
+    end else if (head_valid && !head_pop) begin
+      head_wait <= head_wait + 1;
+    end else begin
+      head_wait <= 0;
+    end
+  end
+
+  head_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) head_wait < HEAD_WAIT)
+  else $error("intake head waited %0d cycles", head_wait);
+
   // Coverage
   c_writeback_slip :
   cover property (@(posedge clk) disable iff (!rst_n) |bank_slip);
@@ -405,6 +473,42 @@ module bza_rr_sense_chk (
   c_rmw_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n)
       intake_grant[0] && head_rmw ##2 intake_grant[0] && head_rmw);
+
+  // Row of the head beat two cycles back
+  wire  [ADDR_W+1:0] head_row = {head_bank, head_addr};
+  logic [ADDR_W+1:0] head_row_d1;
+  logic [ADDR_W+1:0] head_row_d2;
+
+  always @(posedge clk) begin
+    head_row_d1 <= head_row;
+    head_row_d2 <= head_row_d1;
+  end
+
+  c_row_rmw_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (|intake_grant) && head_rmw ##2 (|intake_grant) && head_rmw && head_row == head_row_d2);
+
+  c_stray_before_fl_idle :
+  cover property (@(posedge clk) disable iff (!rst_n) rd_valid && rd_ready && !sns_fl_seen);
+  c_stray_after_fl_idle :
+  cover property (@(posedge clk) disable iff (!rst_n) sns_ev_stray_beat);
+
+  // The intake moves one beat a cycle, so at most two banks are busy in one
+  // cycle. The point is a single loader wait over which all four were busy.
+  wire loader_waits = ld_row_valid && !sns_row_ready;
+  wire [BANKS-1:0] bank_busy = intake_grant | bank_writeback;
+  logic [BANKS-1:0] busy_in_wait;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_in_wait <= '0;
+    end else begin
+      busy_in_wait <= loader_waits ? busy_in_wait | bank_busy : '0;
+    end
+  end
+
+  c_banks_busy_loader_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) loader_waits && (busy_in_wait | bank_busy) == '1);
 
   /* verilator lint_on SYNCASYNCNET */
 

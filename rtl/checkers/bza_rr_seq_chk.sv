@@ -48,7 +48,11 @@ module bza_rr_seq_chk (
     iss_valid,
     iss_job,
     iss_soft,
-    slice_ready
+    slice_ready,
+    sns_draining,
+    pick_request,
+    pick_take,
+    pick_job
 );
 
   `include "bza_rr_params.vh"
@@ -109,6 +113,10 @@ module bza_rr_seq_chk (
   input logic [JOB_W-1:0] iss_job;
   input logic iss_soft;
   input logic slice_ready;
+  input logic sns_draining;
+  input logic [JOBS-1:0] pick_request;
+  input logic pick_take;
+  input logic [JOB_W-1:0] pick_job;
 
   // The checker samples rst_n on the clock
   /* verilator lint_off SYNCASYNCNET */
@@ -445,6 +453,44 @@ module bza_rr_seq_chk (
       (seq_end_status == BZA_RR_RETRY_OK || seq_end_status == BZA_RR_SOFT_OK) |->
       success_order.size() != 0 && success_order[0] == seq_end_job)
   else $error("success of job %0d out of verdict order", seq_end_job);
+
+  // Pick fairness
+  // A job with a command to issue is picked within ISSUE_WAIT cycles while
+  // the port takes every command within CMD_WAIT cycles. The count restarts
+  // when the port holds a command longer.
+  localparam integer CMD_WAIT = 2;
+  localparam integer ISSUE_WAIT = JOBS * (CMD_WAIT + 1) + 3;
+  int cmd_waited;
+  int issue_wait [JOBS];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_waited <= 0;
+      for (int job = 0; job < JOBS; job++) begin
+        issue_wait[job] <= 0;
+      end
+    end else begin
+      cmd_waited <= (cmd_valid && !cmd_ready) ? cmd_waited + 1 : 0;
+      for (int job = 0; job < JOBS; job++) begin
+        if (cmd_valid && !cmd_ready && cmd_waited >= CMD_WAIT) begin
+          issue_wait[job] <= 0;
+        end else if (pick_request[job] && fl_seen && !sns_draining &&
+                     !(pick_take && pick_job == JOB_W'(job))) begin
+          issue_wait[job] <= issue_wait[job] + 1;
+        end else begin
+          issue_wait[job] <= 0;
+        end
+      end
+    end
+  end
+
+  generate
+    for (genvar job = 0; job < JOBS; job++) begin : g_issue_wait
+      issue_wait_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) issue_wait[job] < ISSUE_WAIT)
+      else $error("job %0d waited %0d cycles to be picked", job, issue_wait[job]);
+    end
+  endgenerate
 
   // Cases worth seeing
   cover property (@(posedge clk) disable iff (!rst_n) cmd_valid && !cmd_ready);
