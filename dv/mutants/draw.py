@@ -9,16 +9,21 @@ import subprocess
 import sys
 import tempfile
 
-EXCLUDED = {"bza_awc_top.v", "bza_gc_top.v", "bza_ram_1r1w.v", "bza_fifo.v", "bza_sync.v"}
+EXCLUDED = {"bza_awc_top.v", "bza_gc_top.v", "bza_rr_top.v", "bza_ram_1r1w.v", "bza_ram_1rw.v", "bza_fifo.v",
+            "bza_sync.v"}
 
 # Unit test of each file
 # The shadow map script takes its seed list, and one seed is enough here.
 # The collector's flash port has no unit test, so its mutants run the
 # collector's top-level tests that drive every command class. Its output
 # stage runs under the mover's unit test, which freezes the mover with remap
-# requests shown and waiting.
+# requests shown and waiting. Bzura-RR's output unit has no unit test either,
+# so its mutants run the top-level tests that end jobs with every result
+# status, hold both output streams back and check the error log and counters.
 ARGUMENTS = {"dv/unit/shadow_map/run.sh": "1",
-             "dv/gc_tb/run_tests.sh": "^gc_(smoke|relocate_answers|copy_program_fail|erase_head|unknown_tags)$"}
+             "dv/gc_tb/run_tests.sh": "^gc_(smoke|relocate_answers|copy_program_fail|erase_head|unknown_tags)$",
+             "dv/rr_tb/run_tests.sh":
+                 "^rr_(smoke|soft_order|soft_read_fail|iteration_limits|wrong_length|hold_outputs)$"}
 TESTS = [
     (r"bza_(apply|ap_\w+)\.v", "dv/unit/apply/run.sh"),
     (r"bza_axi_port\.v", "dv/unit/axi_port/run.sh"),
@@ -40,6 +45,11 @@ TESTS = [
     (r"bza_gc_csr(_\w+)?\.v", "dv/unit/gc_csr/run.sh"),
     (r"bza_gc_flash\.v", "dv/gc_tb/run_tests.sh"),
     (r"bza_gc_out_stage\.v", "dv/unit/gc_move/run.sh"),
+    (r"bza_rr_ldpc(_\w+)?\.v", "dv/unit/rr_ldpc/run.sh"),
+    (r"bza_rr_(sense(_\w+)?|load)\.v", "dv/unit/rr_sense/run.sh"),
+    (r"bza_rr_(job|seq|hist)\.v", "dv/unit/rr_seq/run.sh"),
+    (r"bza_rr_csr(_\w+)?\.v", "dv/unit/rr_csr/run.sh"),
+    (r"bza_rr_out\.v", "dv/rr_tb/run_tests.sh"),
 ]
 
 SKIP_START = re.compile(
