@@ -357,22 +357,43 @@ module bza_rr_seq (
 
   // Pick a waiting end record
   // Ends at a verdict leave at once, so successes keep the verdict order.
-  // Read failures and jobs with nothing to read wait for a cycle without one.
+  // Read failures and jobs with nothing to read wait for a cycle without one,
+  // taken round robin so that jobs which end and restart at once cannot hold
+  // back a higher job for ever.
+  reg [JOBS-1:0] wait_request;
+  reg [JOBS-1:0] wait_above;
+  reg [JOB_W-1:0] wait_last;
   reg [JOB_W-1:0] wait_job;
   reg wait_any;
 
   always @(*) begin
+    for (wait_index = 0; wait_index < JOBS; wait_index = wait_index + 1) begin
+      wait_request[wait_index] = job_state[wait_index] == ST_END;
+      wait_above[wait_index]   = wait_request[wait_index] && wait_index > wait_last;
+    end
+    wait_any = wait_request != {JOBS{1'b0}};
     wait_job = {JOB_W{1'b0}};
-    wait_any = 1'b0;
     for (wait_index = JOBS - 1; wait_index >= 0; wait_index = wait_index - 1) begin
-      if (job_state[wait_index] == ST_END) begin
+      if (wait_request[wait_index]) begin
         wait_job = wait_index[JOB_W-1:0];
-        wait_any = 1'b1;
+      end
+    end
+    for (wait_index = JOBS - 1; wait_index >= 0; wait_index = wait_index - 1) begin
+      if (wait_above[wait_index]) begin
+        wait_job = wait_index[JOB_W-1:0];
       end
     end
   end
 
   wire wait_send = wait_any && !vd_end_act;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_last <= {JOB_W{1'b0}};
+    end else if (wait_send) begin
+      wait_last <= wait_job;
+    end
+  end
 
   // Update every job
   always @(posedge clk or negedge rst_n) begin

@@ -60,6 +60,14 @@ jobs=(
   "bza_gc_freeze prove"
   "bza_gc_freeze ports"
   "bza_gc_freeze cover"
+  "bza_rr_ldpc prove"
+  "bza_rr_ldpc hazard"
+  "bza_rr_ldpc cover"
+  "bza_rr_sense prove"
+  "bza_rr_sense cover"
+  "bza_rr_seq prove"
+  "bza_rr_seq issue"
+  "bza_rr_seq cover"
 )
 
 # Start every run

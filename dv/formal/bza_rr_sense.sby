@@ -1,0 +1,28 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 8
+cover: mode cover
+cover: depth 16
+
+[engines]
+prove: smtbmc yices
+cover: smtbmc yices
+
+[script]
+prove: read_slang -I include bza_fifo.v bza_ram_1rw.v bza_rr_sense_bank.v bza_rr_sense.v bza_rr_load.v bza_rr_sense_formal.sv --top bza_rr_sense_formal
+cover: read_slang -DQUIET_DATA -DCOVER_ONLY -G JOBS=2 -G BEATS=4 -I include bza_fifo.v bza_ram_1rw.v bza_rr_sense_bank.v bza_rr_sense.v bza_rr_load.v bza_rr_sense_formal.sv --top bza_rr_sense_formal
+prep -top bza_rr_sense_formal
+
+[files]
+include/bza_rr_params.vh ../../rtl/include/bza_rr_params.vh
+include/bza_rr_defs.vh ../../rtl/include/bza_rr_defs.vh
+../../rtl/bza_fifo.v
+../../rtl/bza_ram_1rw.v
+../../rtl/bza_rr_sense_bank.v
+../../rtl/bza_rr_sense.v
+../../rtl/bza_rr_load.v
+bza_rr_sense_formal.sv
