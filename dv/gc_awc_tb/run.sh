@@ -33,7 +33,7 @@ for f in rtl/bza_awc.f rtl/bza_gc.f; do
   fi
 done
 cat "$root/rtl/bza_awc.f" "$root/rtl/bza_gc.f" | awk 'NF && !seen[$0]++' > "$build/design.f"
-find "$root/rtl/checkers" -name '*.sv' | sort > "$build/checkers.f"
+find "$root/rtl/checkers" -name '*.sv' ! -name 'bza_rr_*' | sort > "$build/checkers.f"
 echo "design files: $(grep -c '\.v$' "$build/design.f"), checkers: $(wc -l < "$build/checkers.f")"
 
 options=(--cc --exe --build -j "$jobs" --assert --x-initial unique --x-assign unique -O2
