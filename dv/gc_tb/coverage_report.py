@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Collector coverage summary"""
+"""Line, branch and cover point summary of one block"""
 
 import argparse
 import os
@@ -8,8 +8,8 @@ import subprocess
 import sys
 from collections import defaultdict
 
-# Cover points of the verification plan, as checker file and cover label
-COVER_POINTS = [
+# Cover points of each block's verification plan, as checker file and cover label
+COLLECTOR_POINTS = [
     ("a victim rescanned", "bza_gc_erase_chk.sv", "c_rescan"),
     ("a victim STUCK", "bza_gc_erase_chk.sv", "c_stuck"),
     ("an erase waiting on HEAD_SEQ", "bza_gc_erase_chk.sv", "c_head_held"),
@@ -20,6 +20,28 @@ COVER_POINTS = [
     ("a LANDED answer before its release", "bza_gc_erase_chk.sv", "c_landed_before_release"),
     ("a LANDED answer after its release", "bza_gc_erase_chk.sv", "c_landed_after_release"),
 ]
+
+READ_RECOVERY_POINTS = [
+    ("a full job table", "bza_rr_job_chk.sv", "c_table_full"),
+    ("all four sense banks busy in one loader wait", "bza_rr_sense_chk.sv", "c_banks_busy_loader_waits"),
+    ("a decoder read waiting on a pending column", "bza_rr_ldpc_chk.sv", "c_pending_stall"),
+    ("two read-modify-writes of one count row back to back", "bza_rr_sense_chk.sv", "c_row_rmw_back_to_back"),
+    ("a RETRY_OK result", "bza_rr_out_chk.sv", "c_result_retry_ok"),
+    ("a SOFT_OK result", "bza_rr_out_chk.sv", "c_result_soft_ok"),
+    ("an UNCORRECTABLE result", "bza_rr_out_chk.sv", "c_result_uncorrectable"),
+    ("a READ_FAIL result", "bza_rr_out_chk.sv", "c_result_read_fail"),
+    ("a hard decode failing at HARD_ITER", "bza_rr_ldpc_chk.sv", "c_hard_iter_limit"),
+    ("a soft decode failing at SOFT_ITER", "bza_rr_ldpc_chk.sv", "c_soft_iter_limit"),
+    ("a stray beat before fl_idle", "bza_rr_sense_chk.sv", "c_stray_before_fl_idle"),
+    ("a stray beat after fl_idle", "bza_rr_sense_chk.sv", "c_stray_after_fl_idle"),
+    ("both posterior banks held with the output buffer full", "bza_rr_out_chk.sv", "c_banks_held_buffer_full"),
+    ("a history hit", "bza_rr_job_chk.sv", "c_history_hit"),
+]
+
+BLOCKS = {
+    "gc": ("collector", COLLECTOR_POINTS),
+    "rr": ("read-recovery", READ_RECOVERY_POINTS),
+}
 
 
 def relative(path, root):
@@ -36,7 +58,7 @@ def read_file_list(path):
     return files
 
 
-def read_exclusions(path, files, problems):
+def read_exclusions(path, files, block, problems):
     """Return the exclusions as [file, first, last, arm, instance, reason, points, reached]."""
     exclusions = []
     with open(path) as handle:
@@ -50,7 +72,7 @@ def read_exclusions(path, files, problems):
                 problems.append(f"exclusions line {number}: expected FILE LINE[-LINE][:ARM] [@INSTANCE] REASON")
                 continue
             if fields[0] not in files:
-                problems.append(f"exclusions line {number}: {fields[0]} is not in the collector's build")
+                problems.append(f"exclusions line {number}: {fields[0]} is not in the {block} build")
                 continue
             instance = None
             reason = fields[2]
@@ -141,6 +163,7 @@ def percent(hit, total):
 
 def main():
     parser = argparse.ArgumentParser()
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="gc")
     parser.add_argument("--root", required=True)
     parser.add_argument("--minimum", type=float, required=True)
     parser.add_argument("--files", required=True)
@@ -149,11 +172,12 @@ def main():
     parser.add_argument("--kept", required=True)
     options = parser.parse_args()
     root = options.root.rstrip("/") + "/"
+    block, cover_points = BLOCKS[options.block]
     problems = []
 
     # Drop the excluded points and convert the rest
     files = read_file_list(options.files)
-    exclusions = read_exclusions(options.exclusions, files, problems)
+    exclusions = read_exclusions(options.exclusions, files, block, problems)
     filter_points(options.data, options.kept + ".dat", root, exclusions)
     converted = subprocess.run(["verilator_coverage", "--write-info", options.kept + ".info", options.kept + ".dat"])
     if converted.returncode != 0:
@@ -196,15 +220,15 @@ def main():
 
     line_total = percent(totals[1], totals[0])
     branch_total = percent(totals[3], totals[2])
-    print("collector RTL lines %.1f%% (%d of %d), branches %.1f%% (%d of %d), required %g%%" %
-          (line_total, totals[1], totals[0], branch_total, totals[3], totals[2], options.minimum))
+    print("%s RTL lines %.1f%% (%d of %d), branches %.1f%% (%d of %d), required %g%%" %
+          (block, line_total, totals[1], totals[0], branch_total, totals[3], totals[2], options.minimum))
     if line_total < options.minimum or branch_total < options.minimum:
         problems.append(f"line or branch coverage below {options.minimum:g}%")
 
     # Check the plan's cover points
     covers = read_user_covers(options.data, root)
     print("cover points of the verification plan:")
-    for case, file, label in COVER_POINTS:
+    for case, file, label in cover_points:
         hits = covers.get((file, label))
         if hits is None:
             problems.append(f"cover point {label} is not in the coverage data")
@@ -213,7 +237,7 @@ def main():
         print(f"  {hits:9d} {label:26s} {case}")
         if hits == 0:
             problems.append(f"cover point {label} ({case}) was not reached")
-    planned = {(file, label) for _, file, label in COVER_POINTS}
+    planned = {(file, label) for _, file, label in cover_points}
     others = [key for key in covers if key not in planned]
     missed = sorted(f"{file}:{label}" for file, label in others if covers[(file, label)] == 0)
     print(f"other cover properties: {len(others) - len(missed)} of {len(others)} reached")
