@@ -463,6 +463,128 @@ module bza_rr_sense_formal (
   end
 `endif
 
+`ifdef LOAD_BOUND
+  // Load bound
+  // The loader meets bank k in its reserved slot 2k, or in the next cycle
+  // when a write-back took that slot, and reads its rows in order. So row i
+  // is taken at the latest one cycle after the slot of bank i mod 4 that
+  // comes 2i cycles after the first slot of bank 0 in the load, and the last
+  // row reaches the start request 4 cycles later. The count matches the
+  // loader checker's, from the claim to the first cycle of the start request.
+  localparam integer LOAD_CYCLES = 2 * BEATS + 12;
+
+  logic loading;
+  logic [CNT_W-1:0] load_cycles;
+  logic [2:0] claim_slot;
+  logic [CNT_W-1:0] first_slot;
+  logic [CNT_W-1:0] load_now;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loading <= 1'b0;
+      load_cycles <= '0;
+      claim_slot <= '0;
+    end else if (ld_claim_valid) begin
+      loading <= 1'b1;
+      load_cycles <= '0;
+      claim_slot <= u_sense.slot_q;
+    end else if (ld_start_valid) begin
+      loading <= 1'b0;
+    end else if (loading) begin
+      load_cycles <= load_cycles + 1'b1;
+    end
+  end
+
+  assign first_slot = CNT_W'(3'(3'd6 - claim_slot)) + CNT_W'(2);
+  assign load_now   = load_cycles + 1'b1;
+
+  always @(*) begin
+    if (rst_n && started) begin
+      if (loading) assert (load_cycles < CNT_W'(LOAD_CYCLES));
+      if (u_load.state_q == 2'd1 || u_load.state_q == 2'd2) assert (loading);
+      if (u_load.state_q == 2'd0) assert (!loading);
+      if (loading) assert (u_sense.slot_q == 3'(claim_slot + load_now));
+      if (u_load.state_q == 2'd1) assert (load_cycles == '0);
+      if (u_load.state_q == 2'd2 && u_load.request_q < BZA_RR_BEAT_W'(BEATS)) begin
+        assert (load_now <= first_slot + CNT_W'(2) * CNT_W'(u_load.request_q) + CNT_W'(1));
+        if (load_now == first_slot + CNT_W'(2) * CNT_W'(u_load.request_q) + CNT_W'(1))
+          assert (u_sense.bank_slip[u_load.request_q[1:0]]);
+      end
+      if (u_load.state_q == 2'd2 && u_load.request_q == BZA_RR_BEAT_W'(BEATS)) begin
+        if (u_sense.row_read_q) begin
+          assert (load_now <= first_slot + CNT_W'(2 * BEATS));
+        end else if (u_sense.row_valid_q) begin
+          assert (load_now <= first_slot + CNT_W'(2 * BEATS + 1));
+        end else begin
+          assert (load_now <= first_slot + CNT_W'(2 * BEATS + 2));
+        end
+      end
+      if (u_load.state_q == 2'd2 && u_load.beat_q == BZA_RR_BEAT_W'(BEATS))
+        assert (u_load.wr_valid_q && u_load.wr_beat_q == BZA_RR_BEAT_W'(BEATS - 1));
+      if (u_load.state_q == 2'd3 && loading)
+        assert (load_now <= first_slot + CNT_W'(2 * BEATS + 3));
+    end
+  end
+`endif
+
+`ifdef DRAIN_BOUND
+  // Drain bound
+  // The fence set at fl_idle waits for at most two queued beats, each of which
+  // leaves within HEAD_WAIT cycles, so drained reads are released within
+  // FENCE_WAIT cycles. While a released read waits, a read is answered in
+  // every cycle, and the sequencer, which picks nothing while sns_draining is
+  // high, still sends the at most DRAIN_ISSUES commands it had picked. So a
+  // released read waits fewer than ANSWER_WAIT cycles.
+  localparam integer FENCE_WAIT = 2 * HEAD_WAIT;
+  localparam integer DRAIN_ISSUES = 3;
+  localparam integer ANSWER_WAIT = TAGS + DRAIN_ISSUES;
+
+  logic [CNT_W-1:0] fence_wait;
+  logic [CNT_W-1:0] release_wait;
+  logic [1:0] drain_issued;
+  logic [CNT_W-1:0] outstanding_count;
+  logic drain_tags_any;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fence_wait   <= '0;
+      release_wait <= '0;
+      drain_issued <= '0;
+    end else begin
+      fence_wait   <= u_sense.fence_armed_q ? fence_wait + 1'b1 : '0;
+      release_wait <= u_sense.drain_found ? release_wait + 1'b1 : '0;
+      drain_issued <= u_sense.draining_q ? drain_issued + 2'(seq_issue_valid) : '0;
+    end
+  end
+
+  always @(*) begin
+    outstanding_count = '0;
+    drain_tags_any = 1'b0;
+    for (tag = 0; tag < TAGS; tag = tag + 1) begin
+      outstanding_count = outstanding_count + CNT_W'(u_sense.tag_outstanding[tag]);
+      drain_tags_any = drain_tags_any || u_sense.tag_draining[tag];
+    end
+  end
+
+  always @(*) begin
+    if (rst_n && started) begin
+      if (seq_issue_valid && u_sense.draining_q) assume (drain_issued < 2'(DRAIN_ISSUES));
+      assert (fence_wait < CNT_W'(FENCE_WAIT));
+      if (u_sense.drain_found) assert (release_wait < CNT_W'(ANSWER_WAIT));
+      if (u_sense.fence_armed_q) begin
+        assert (u_sense.fence_q != '0 && u_sense.fence_q <= u_sense.u_beats.fill);
+        assert (fence_wait <= CNT_W'(2 - u_sense.fence_q) * CNT_W'(HEAD_WAIT) + head_wait);
+      end
+      if (drain_tags_any) assert (u_sense.draining_q);
+      for (tag = 0; tag < TAGS; tag = tag + 1) begin
+        if (u_sense.tag_released[tag]) assert (u_sense.tag_draining[tag]);
+      end
+      if (u_sense.drain_found)
+        assert (release_wait + outstanding_count + CNT_W'(2'(DRAIN_ISSUES) - drain_issued) <= CNT_W'(ANSWER_WAIT));
+    end
+  end
+`endif
+
   // Reach good and failed reports, a read-modify-write and a stray beat
   // The cover task holds the read data at 0, which no property reads, and
   // leaves out the helper invariants, to keep the solver fast.

@@ -306,6 +306,62 @@ module bza_rr_seq_formal (
   end
 `endif
 
+  // End record wait
+  // A job in END is sent within JOBS sends, because the pick is round robin,
+  // and a verdict end takes the slot at most every other cycle, so it waits
+  // fewer than END_WAIT cycles. The helpers count the sends that went to
+  // other jobs and the cycles a verdict end took, and bound the first by the
+  // distance from the last job sent to the waiting one.
+  localparam integer END_WAIT = 2 * JOBS;
+
+  logic [CNT_W-1:0] end_lost[JOBS];
+  logic [CNT_W-1:0] end_blocked[JOBS];
+  logic [JOB_W:0] end_distance[JOBS];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (job = 0; job < JOBS; job = job + 1) begin
+        end_lost[job] <= '0;
+        end_blocked[job] <= '0;
+      end
+    end else begin
+      for (job = 0; job < JOBS; job = job + 1) begin
+        if (u_dut.job_state[job] != 3'd4 || (u_dut.wait_send && u_dut.wait_job == JOB_W'(job))) begin
+          end_lost[job] <= '0;
+          end_blocked[job] <= '0;
+        end else if (u_dut.wait_send) begin
+          end_lost[job] <= end_lost[job] + 1'b1;
+        end else begin
+          end_blocked[job] <= end_blocked[job] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(*) begin
+    for (job = 0; job < JOBS; job = job + 1) begin
+      end_distance[job] = JOB_W'(job) > u_dut.wait_last ? (JOB_W + 1)'(job) - u_dut.wait_last :
+          (JOB_W + 1)'(job + JOBS) - u_dut.wait_last;
+    end
+  end
+
+`ifdef END_WAIT_BOUND
+  always @(*) begin
+    if (rst_n && started) begin
+      assert (u_dut.wait_last < JOB_W'(JOBS));
+      for (job = 0; job < JOBS; job = job + 1) begin
+        assert (end_lost[job] + end_blocked[job] < CNT_W'(END_WAIT));
+        if (u_dut.job_state[job] == 3'd4) begin
+          assert (CNT_W'(end_lost[job]) + CNT_W'(end_distance[job]) <= CNT_W'(JOBS));
+          assert (end_blocked[job] <= end_lost[job] + CNT_W'(verdict_q));
+        end else begin
+          assert (end_lost[job] == '0 && end_blocked[job] == '0);
+        end
+      end
+    end
+  end
+`endif
+
   // Helper invariants for induction
   // Commands picked but not yet taken sit in the issue stage or in the two
   // entries of the command slice, oldest first. Every job's picks are its

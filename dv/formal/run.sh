@@ -64,9 +64,12 @@ jobs=(
   "bza_rr_ldpc hazard"
   "bza_rr_ldpc cover"
   "bza_rr_sense prove"
+  "bza_rr_sense load"
+  "bza_rr_sense drain"
   "bza_rr_sense cover"
   "bza_rr_seq prove"
   "bza_rr_seq issue"
+  "bza_rr_seq end_wait"
   "bza_rr_seq cover"
 )
 

@@ -194,9 +194,11 @@ module bza_rr_load_chk (
       sns_row_data_valid && !ld_start_soft |-> high_counts == '0)
   else $error("hard row holds a count above 1");
 
-  // A load reaches its start request within LOAD_CYCLES of its claim, with
-  // every row taken within ten cycles of its request
-  localparam integer LOAD_CYCLES = 10 * BZA_RR_BEATS + 4;
+  // A load reaches its start request within LOAD_CYCLES of its claim. The
+  // sense buffer gives bank k to the loader in slot 2k of 8, or one cycle
+  // later after a write-back, so rows read in order take two cycles each
+  // after the first slot of bank 0.
+  localparam integer LOAD_CYCLES = 2 * BZA_RR_BEATS + 12;
   logic loading;
   int   load_cycles;
 

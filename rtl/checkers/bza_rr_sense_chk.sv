@@ -46,7 +46,9 @@ module bza_rr_sense_chk (
     fence_q,
     head_tag,
     answer_valid,
-    answer_tag
+    answer_tag,
+    drain_found,
+    sns_draining
 );
 
   `include "bza_rr_params.vh"
@@ -106,6 +108,8 @@ module bza_rr_sense_chk (
   input logic [BZA_RR_TAG_W-1:0] head_tag;
   input logic answer_valid;
   input logic [BZA_RR_TAG_W-1:0] answer_tag;
+  input logic drain_found;
+  input logic sns_draining;
 
   // The checker samples rst_n on the clock to check reset behaviour
   /* verilator lint_off SYNCASYNCNET */
@@ -462,6 +466,43 @@ module bza_rr_sense_chk (
   head_wait_bound :
   assert property (@(posedge clk) disable iff (!rst_n) head_wait < HEAD_WAIT)
   else $error("intake head waited %0d cycles", head_wait);
+
+  // Drained reads end
+  // The fence set at fl_idle waits for at most two queued beats, so it lasts
+  // under FENCE_WAIT cycles. A released read is answered within ANSWER_WAIT
+  // cycles while the sequencer sends at most DRAIN_ISSUES commands during a
+  // drain, the ones it had picked before. The count restarts when it sends
+  // more.
+  localparam integer FENCE_WAIT = 2 * HEAD_WAIT;
+  localparam integer DRAIN_ISSUES = 3;
+  localparam integer ANSWER_WAIT = TAGS + DRAIN_ISSUES;
+  int fence_wait;
+  int release_wait;
+  int drain_issued;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fence_wait   <= 0;
+      release_wait <= 0;
+      drain_issued <= 0;
+    end else begin
+      fence_wait   <= fence_armed_q ? fence_wait + 1 : 0;
+      drain_issued <= sns_draining ? drain_issued + int'(seq_issue_valid) : 0;
+      if (!drain_found || (seq_issue_valid && sns_draining && drain_issued >= DRAIN_ISSUES)) begin
+        release_wait <= 0;
+      end else begin
+        release_wait <= release_wait + 1;
+      end
+    end
+  end
+
+  fence_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) fence_wait < FENCE_WAIT)
+  else $error("fence held drained reads for %0d cycles", fence_wait);
+
+  release_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_found |-> release_wait < ANSWER_WAIT)
+  else $error("released reads waited %0d cycles to be answered", release_wait);
 
   // Coverage
   c_writeback_slip :

@@ -52,7 +52,10 @@ module bza_rr_seq_chk (
     sns_draining,
     pick_request,
     pick_take,
-    pick_job
+    pick_job,
+    wait_request,
+    wait_send,
+    wait_job
 );
 
   `include "bza_rr_params.vh"
@@ -117,6 +120,9 @@ module bza_rr_seq_chk (
   input logic [JOBS-1:0] pick_request;
   input logic pick_take;
   input logic [JOB_W-1:0] pick_job;
+  input logic [JOBS-1:0] wait_request;
+  input logic wait_send;
+  input logic [JOB_W-1:0] wait_job;
 
   // The checker samples rst_n on the clock
   /* verilator lint_off SYNCASYNCNET */
@@ -489,6 +495,48 @@ module bza_rr_seq_chk (
       issue_wait_bound :
       assert property (@(posedge clk) disable iff (!rst_n) issue_wait[job] < ISSUE_WAIT)
       else $error("job %0d waited %0d cycles to be picked", job, issue_wait[job]);
+    end
+  endgenerate
+
+  // End record fairness
+  // A job waiting in END is sent within JOBS sends of waiting records. While
+  // verdicts never come in two cycles in a row, as the decode length gives,
+  // it is sent within END_WAIT cycles. The cycle count restarts when they do.
+  localparam integer END_WAIT = 2 * JOBS;
+  int verdict_run;
+  int end_lost[JOBS];
+  int end_wait[JOBS];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      verdict_run <= 0;
+      for (int job = 0; job < JOBS; job++) begin
+        end_lost[job] <= 0;
+        end_wait[job] <= 0;
+      end
+    end else begin
+      verdict_run <= dec_verdict_valid ? verdict_run + 1 : 0;
+      for (int job = 0; job < JOBS; job++) begin
+        if (!wait_request[job] || (wait_send && wait_job == JOB_W'(job))) begin
+          end_lost[job] <= 0;
+          end_wait[job] <= 0;
+        end else begin
+          end_lost[job] <= wait_send ? end_lost[job] + 1 : end_lost[job];
+          end_wait[job] <= (dec_verdict_valid && verdict_run != 0) ? 0 : end_wait[job] + 1;
+        end
+      end
+    end
+  end
+
+  generate
+    for (genvar job = 0; job < JOBS; job++) begin : g_end_wait
+      end_send_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) end_lost[job] < JOBS)
+      else $error("job %0d saw %0d end records sent ahead of its own", job, end_lost[job]);
+
+      end_wait_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) end_wait[job] < END_WAIT)
+      else $error("job %0d waited %0d cycles to send its end record", job, end_wait[job]);
     end
   endgenerate
 
