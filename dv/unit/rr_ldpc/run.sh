@@ -9,19 +9,13 @@ mkdir -p "$build"
 build=$(cd "$build" && pwd)
 passed=0
 failed=0
-coverage=""
-if [ "${COVERAGE:-0}" = 1 ]; then
-  coverage="--coverage-line --coverage-user"
-  mkdir -p "$build/coverage"
-fi
 
 # Build the decoder with its checker bound, against the code tables in $2
 build_model() {
   name=$1
   tables=$2
   echo "rr_ldpc: building the $name model"
-  # shellcheck disable=SC2086
-  $verilate --cc --exe --build --assert --x-assign unique --x-initial unique $coverage \
+  $verilate --cc --exe --build --assert --x-assign unique --x-initial unique \
     -Wno-fatal --public-flat-rw --Mdir "$build/$name" -j "$jobs" \
     "$root/rtl/lint/bza_rr.vlt" -I"$tables" -I"$root/rtl/include" \
     -CFLAGS "-O2 -I$tables -I$root/dv/rr_model" \
@@ -43,9 +37,6 @@ run_case() {
   name=$2
   shift 2
   echo "rr_ldpc: $name"
-  if [ -n "$coverage" ]; then
-    set -- "$@" "+coverage_file=$build/coverage/$model-$((passed + failed)).dat"
-  fi
   if [ ! -x "$build/$model/ldpc_tb" ]; then
     echo "rr_ldpc: $name has no model to run"
     failed=$((failed + 1))
