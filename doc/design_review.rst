@@ -7,7 +7,10 @@ it and reported faults they could show. A second review of the plan later
 added the cases R-1 to R-6, and the protocol models found R-7 and R-8. The
 change that lets a held host read step aside was reviewed in the same way
 before its RTL was written, which added R-9 to R-11. R-12 is the hold of
-host reads that release 1.0.1 fixes. Each row gives the failing case, its
+host reads that release 1.0.1 fixes. AWC-R1 to AWC-R7 come from the same
+kind of review of the two changes of release 1.0.2, which end host reads at
+the freeze and keep the GC port closed until the journal has started. Each
+row gives the failing case, its
 severity, the fix now in the design or the reason for none, and the test or
 run that covers it. A test named here is a top-level test of ``dv/tb`` unless another folder is
 given.
@@ -210,3 +213,76 @@ given.
      - The job queue and the prefetch queue hold one entry per slot, so a
        waiting write or prefetch never stops the intake.
      - ``read_behind_grant_wait``; ``gc_awc_read_starve`` in ``dv/gc_awc_tb``
+   * - AWC-R1
+     - A read holds a lock over a durable write and its 8-beat table read is
+       in flight at the take. If its lock stopped holding at the freeze, the
+       plain apply could reach the DRAM between the read's beats, and the
+       read would return part of the write. The boundary between reads that
+       complete and reads that are ended was also not defined at the ports,
+       because an AR raised before the take can meet ARREADY after it.
+     - data corruption
+     - The take edge is defined from ``power_fail_n`` and DEBOUNCE. A read
+       whose AR handshake is at or before it completes, and its lock holds
+       overlapping applies until RLAST. Every other locked read is ended. The
+       memory port reports the reader's AR handshakes, and a read whose AR
+       was still inside the block at the take reads the table and discards
+       the data.
+     - ``power_read_take`` (handshake one cycle before, at and after the
+       take); L2P reader unit test; read lock checker
+   * - AWC-R2
+     - After a replay of a nearly full ring, less than the summary reserve is
+       free. The intake stays closed, but the GC port opened and could take a
+       request whose record or summary beat a second power failure then had
+       no room for, so ``quiesce_done`` never rose. With 1 beat free, even a
+       summary with nothing in it did not fit.
+     - hang
+     - The GC port also waits for ``cs_reserve_ok``, like the intake. With
+       both closed, a second power failure has nothing to summarize, and a
+       summary with empty sections is no longer written, because even its 2
+       beats may not fit before the head.
+     - ``power_reserve_full`` (GC request held after the replay);
+       ``power_reserve_again``; commit sequencer checker
+   * - AWC-R3
+     - A GC request is accepted and its record made durable, then the block
+       is reset before the answer. Replay applies the record but sends no
+       answer, so a client that waits for it never reuses the source.
+     - specification gap
+     - A reset abandons every accepted, unanswered GC request. The GC source
+       must be reset with the block and rebuild, as the collector already
+       does after a cut. Both specifications say so.
+     - specification (Reset; collector specification, Power failure and
+       reset)
+   * - AWC-R4
+     - Firmware writes INIT and REPLAY_START together, or INIT during a
+       replay. The port opens, a GC record takes HEAD_SEQ at HEAD_OFF, and it
+       overwrites the first record that the replay must walk.
+     - data corruption
+     - INIT and REPLAY_START are taken once per reset and never together.
+       Any other such CTRL write completes with PSLVERR and changes nothing.
+     - ``csr_journal_start``; CSR unit test; CSR checker
+   * - AWC-R5
+     - "Journal started" was defined twice, and a power failure during a
+       replay got ``quiesce_done`` at the freeze by one rule and after the
+       outstanding transactions by the other.
+     - specification gap
+     - The specification defines it once (Journal start). During a replay
+       and after a fatal error, ``quiesce_done`` waits for the outstanding
+       transactions.
+     - ``power_replay_cuts``
+   * - AWC-R6
+     - A COMMIT and a later GC record of the same LPN are durable at the
+       freeze. If the apply step wrote the GC record plainly, the table would
+       map the GC destination although the remap should be dropped.
+     - none in the design
+     - The apply step already reads the entry of a GC record and lands it
+       only on a match. The specification said "plain writes" for every
+       record and now says this.
+     - ``power_cut_campaign`` (GC remaps in flight at cuts)
+   * - AWC-R7
+     - The intake rule "closed until CTRL.INIT or a replay has run" was not
+       in the RTL. A descriptor taken before the journal started would have
+       been sequenced from the reset values.
+     - data corruption
+     - The intake and STATUS.INTAKE_OPEN wait for the same journal-open flag
+       as the GC port.
+     - ``csr_journal_start``; top-level checker

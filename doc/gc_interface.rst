@@ -523,7 +523,10 @@ BAD                                        BAD, 0
 =========================================  ===============================================
 
 A copy destination with no durable remap record at the cut is neither mapped
-nor released, so it is left out of the counts. Replay sends no remap answer.
+nor released, so it is left out of the counts. Replay sends no remap answer. A
+reset of a Bzura-AWC shard likewise abandons every remap request it has
+accepted and not answered, so the collector must be reset with the shards and
+its table rebuilt as after a cut.
 The collector takes no release or seal while HOLD is set, so releases that
 replay sends before HOLD is cleared wait in the shards.
 

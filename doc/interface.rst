@@ -76,10 +76,11 @@ Signal            Dir    Bits   Meaning
 
 A descriptor whose count is 0 or above 32, or whose range crosses its chunk
 (``lpn[4:0] + count > 32``), is refused. It takes no slot and gets one
-completion with status INVALID. ``desc_ready`` is low while CTRL.INTAKE_EN is
-0, while the block is fatal, after a power failure has been taken, and in
-reset. Descriptors are taken in order. A write waits at the intake for a free
-slot, and descriptors behind it wait too.
+completion with status INVALID. ``desc_ready`` is low until the journal has
+started (see Journal start), while CTRL.INTAKE_EN is 0, while the ring lacks
+room for the summary reserve, while the block is fatal, after a power failure
+has been taken, and in reset. Descriptors are taken in order. A write waits at
+the intake for a free slot, and descriptors behind it wait too.
 
 The host tag is opaque to the block. Tags of commands in flight need not be
 unique.
@@ -124,10 +125,12 @@ The host may hold ``cpl_ready`` low for as long as it likes. Before a power
 failure is taken, that can hold reads whose read locks wait for the output,
 and any apply that overlaps them. Once the power failure is taken, nothing in
 the block waits for ``cpl_ready``, so the quiesce bound holds whatever the
-host does. The completions already queued at the take leave whenever
+host does. After the take the output carries only the completions already
+queued at the take edge and the completions of host reads whose table read
+had its AR handshake at or before that edge. They leave whenever
 ``cpl_ready`` is high, before or after ``quiesce_done``, and a read completion
-that leaves then always carries all of its beats. Which reads still complete
-is given in the Power loss section.
+that leaves then always carries all of its beats. The Power loss section
+defines the take edge and the reads that are ended.
 
 PPA grant
 ~~~~~~~~~
@@ -234,14 +237,13 @@ is dropped and the destination is released (GC_DROPPED). A request with equal
 source and destination, or with either PPA 0xFFFFFFFF, is answered ERROR and
 logged without a journal record.
 
-``gc_req_ready`` stays low until the journal has been started, because a
-record sequenced before that would carry the reset sequence number. The
-journal is started by CTRL.INIT, and ``gc_req_ready`` can rise 2 cycles after
-the access phase of that write. A replay also starts it when it finishes
-without a fatal error, and ``gc_req_ready`` can rise in the cycle after
-STATUS.REPLAY_DONE is set. Like the intake, the port is also closed while a
-replay runs, after a fatal error and after a power failure has been taken. A
-request offered while the port is closed waits there, and none is lost.
+``gc_req_ready`` stays low until the journal has started (see Journal start),
+because a record sequenced before that would carry the reset sequence number.
+Like the intake, the port is also closed while a replay runs, while the ring
+lacks room for the summary reserve, after a fatal error and after a power
+failure has been taken. A request offered while the port is closed waits
+there, and none is lost. A request accepted and not yet answered when the
+block is reset is abandoned, as the Reset section states.
 
 The remap decision compares PPAs, so the source PPA of an accepted GC request
 must not be granted again until the request has been answered. Otherwise a
@@ -388,6 +390,30 @@ While no record can start for lack of space, the sequencer waits, counts the
 stall in CNT_RING_STALLS and raises IRQ bit 5. Firmware frees space by moving
 the head.
 
+Journal start
+-------------
+
+The journal is started once after each reset, either by CTRL.INIT for a fresh
+journal or by a replay that finishes without a fatal error (see Replay). In
+this document the journal has started once either of these has happened
+since reset. Until then the intake and the GC port stay closed, and a power
+failure writes nothing to the ring. ``desc_ready`` and ``gc_req_ready`` can
+rise 2 cycles after the access phase of the INIT write, or in the cycle after
+STATUS.REPLAY_DONE is set.
+
+CTRL.INIT sets the tail, the next sequence number and the applied pointer to
+HEAD_OFF and HEAD_SEQ, DURABLE_OFF to HEAD_OFF and DURABLE_SEQ to HEAD_SEQ
+minus one, without reading the ring. The registers show the new values at
+most 4 cycles after the write. The ring must then hold no valid record at
+HEAD_OFF.
+
+CTRL.INIT and CTRL.REPLAY_START are accepted only while neither has been
+accepted since reset. A CTRL write that sets both, or that sets either once
+one of them has been accepted, completes with PSLVERR and changes nothing,
+including INTAKE_EN and APPLY_PAUSE. The bits are judged only in a write
+whose PSTRB[1] is set. After a replay that ends with a fatal error, only a
+reset starts the journal.
+
 Command lifecycle
 -----------------
 
@@ -450,13 +476,14 @@ Read arriving while the retry buffer is full        the read and every read behi
                                                     read lock
 Stepped-aside read against overlapping writes       the read waits for as long as they keep coming,
 that keep becoming DURABLE or APPLYING              and its wait has no bound
-Read whose table read was issued before the         completes in full when the host takes its beats,
-power failure is taken                              with the mapping that its table read saw under
-                                                    its read lock, which holds all or none of each
+Read whose table read had its AR handshake at or    completes in full when the host takes its beats.
+before the take edge                                Its read lock holds every overlapping apply
+                                                    until the read's last table beat (RLAST) has
+                                                    arrived, so the read sees all or none of each
                                                     command's new PPAs
-Read holding a read lock at the freeze without      ended without reading the table and never
-having issued its table read                        completed. Its lock no longer holds an
-                                                    overlapping apply
+Any other read holding a read lock at the take      ended and never completed. Its table read may
+                                                    still appear on the AXI port after the take
+                                                    edge, and its data are then discarded
 Read against a GC remap that is durable but not     either the source or the destination PPA; both
 yet applied                                         hold the same data, and the source is released
                                                     only after the remap is applied
@@ -526,23 +553,32 @@ Power loss
 
 ``power_fail_n`` passes a two-flop synchronizer and must stay low for DEBOUNCE
 cycles (default 32) before the power failure is taken. A shorter low is
-counted in CNT_GLITCHES and ignored. A taken power failure is sticky until
-reset, and the block quiesces in these steps:
+counted in CNT_GLITCHES and ignored. The power failure is taken at the take
+edge, the rising edge of ``clk`` DEBOUNCE + 1 cycles after the first edge that
+samples ``power_fail_n`` low, and ``desc_ready`` is low from that edge on. A
+taken power failure is sticky until reset, and the block quiesces in these
+steps:
 
 #. Freeze. The intake closes, and no new read lock, GC request, program or
    normal record starts. From here on nothing new enters the completion,
    release or GC response outputs, except the beats of host reads whose L2P
-   table read was issued before the freeze, which complete as usual. A host
-   read that holds a read lock but has not issued its table read is ended. It
-   releases its lock without reading the table and is never completed, and
-   so is a read whose lock request was made before the freeze and granted
-   after it. Queued and stepped-aside reads are never completed either.
+   table read had its AR handshake at or before the take edge. Those reads
+   complete as usual. Every other host read that holds a read lock is ended,
+   and so is a read whose lock request was made before the freeze and granted
+   after it. An ended read releases its lock and is never completed. Its
+   table read may still appear on the AXI port after the take edge, and its
+   data are then discarded. Queued and stepped-aside reads are never
+   completed either.
    Program completions are accepted and dropped.
 #. Drain. Every record already sequenced is written and waits for its write
    responses, so no sequence number is skipped.
 #. Apply. The durable records not yet applied are written to the L2P table
-   as plain writes, one overlapping record at a time, without releases.
-   A taken power failure overrides APPLY_PAUSE.
+   in sequence order, one overlapping record at a time, without releases. A
+   COMMIT record is a plain write of its new PPAs. A GC record still reads
+   its entry and lands only if the entry holds its source PPA, as in normal
+   operation. An apply that overlaps a read completing after the take waits
+   for that read's last table beat. A taken power failure overrides
+   APPLY_PAUSE.
 #. Summary. In parallel with the apply step, one RELEASE record with the
    summary flag is written. Its retired section holds the retired PPAs not
    yet in a sequenced record, its rolled-back section holds one beat for each
@@ -550,21 +586,22 @@ reset, and the block quiesces in these steps:
    command, and lanes whose PPA was not yet granted or whose program failed,
    are 0xFFFFFFFF), and its GC-dropped section holds the destination PPA of
    every accepted GC request not yet sequenced. The summary may use the ring's
-   reserve.
-#. Done. When the summary is durable and the apply step has finished,
-   ``quiesce_done`` rises.
+   reserve. When all three sections would be empty, no summary is written
+   and no sequence number is used, because a second power failure right
+   after a replay of a full ring may find less than 2 beats free.
+#. Done. When the summary is durable, or none was needed, and the apply step
+   has finished, ``quiesce_done`` rises.
 
 The whole sequence ends within 4,096 cycles of ``power_fail_n`` falling,
 provided the memory takes every AXI request (AW, W or AR) within 2 cycles of
 its valid and returns the response of every write within 110 cycles of the
 write's last data beat and the last data beat of every read within 110 cycles
-of its address, whatever ``cpl_ready`` does. If
-the journal was never started (no CTRL.INIT and no replay since reset),
-``quiesce_done`` rises at the freeze and nothing is written. After a fatal
-AXI error ``quiesce_done`` rises once every outstanding transaction has
-finished, because no record can become durable any more. Firmware must
-discard any unfinished table copy after a power failure and keep its previous
-checkpoint and head.
+of its address, whatever ``cpl_ready`` does. While a replay runs, and after a
+fatal AXI error, ``quiesce_done`` rises once every outstanding transaction has
+finished, because no record can become durable. Otherwise, if the journal has
+not started, ``quiesce_done`` rises at the freeze and nothing is written.
+Firmware must discard any unfinished table copy after a power failure and keep
+its previous checkpoint and head.
 
 A power loss without a taken power failure (a hard cut, or hold-up energy that
 ends before ``quiesce_done``) may tear the record being written. Replay then
@@ -615,14 +652,8 @@ applies it again and may repeat some of its releases. A power failure during
 the zeroing keeps the walk's stop point and sets reason 7. Before it reports
 completion it overwrites the ring from the stop point up to the head with
 zero beats, so that no record of an earlier lap beyond a torn record can be
-taken for a valid one by a later replay. Intake stays closed until the head
-leaves room for the full summary reserve.
-
-A fresh journal is started with CTRL.INIT instead, which sets the tail, the
-next sequence number and the applied pointer to HEAD_OFF and HEAD_SEQ,
-DURABLE_OFF to HEAD_OFF and DURABLE_SEQ to HEAD_SEQ minus one, without
-reading the ring. The registers show the new values at most 4 cycles after
-the write. The ring must then hold no valid record at HEAD_OFF.
+taken for a valid one by a later replay. The intake and the GC port stay
+closed until the head leaves room for the full summary reserve.
 
 Reset
 -----
@@ -631,10 +662,17 @@ While ``rst_n`` is low every valid and ready output is low, ``pready`` is low,
 and no port accepts a transfer. Reset clears every slot, lock, queue, counter
 and register to its reset value. The state after reset does not depend on the
 traffic that was in flight. The first transfer offered in the first cycle
-after ``rst_n`` rises is handled normally, but the intake stays closed until
-CTRL.INIT or a replay has run and CTRL.INTAKE_EN is set, and the GC port
-stays closed until CTRL.INIT or a finished replay has started the journal. A
-GC request offered in the meantime waits at the port.
+after ``rst_n`` rises is handled normally, but the intake and the GC port stay
+closed until the journal has started, and the intake also until
+CTRL.INTAKE_EN is set. A descriptor or GC request offered in the meantime
+waits at its port.
+
+A reset abandons every GC request that was accepted and not yet answered, and
+no ``gc_rsp`` ever comes for it. A durable GC record of such a request is
+still applied by replay, which reports the outcome only as a GC_SOURCE or
+GC_DROPPED release. The GC source must therefore be reset with the block, as
+the AXI interconnect is, and must recover the destinations of unanswered
+requests by its own rebuild, as it does after a power cut.
 
 Registers
 ---------
@@ -705,7 +743,9 @@ Offset       Name                Access  Fields (reset value)
 ===========  ==================  ======  ======================================================
 
 STATUS.INTAKE_OPEN is INTAKE_EN and not FATAL and not PF_TAKEN, while the
-ring has room for the full summary reserve. The counters
+journal has started and the ring has room for the full summary reserve. A
+CTRL write that starts the journal a second time is refused, as the Journal
+start section states. The counters
 are 32 bits, wrap, and clear on CTRL.CLEAR_COUNTERS, so the next read returns
 0 unless a new event has been counted. The read-only pointer registers reset
 to 0, except DURABLE_SEQ, which resets to all ones (no record durable). FATAL is set by any AXI

@@ -224,17 +224,24 @@ RELEASE records never enter the apply queue or the backlog.
 ``bza_cs_gc`` holds the four GC requests. A request with equal or unmapped
 PPAs leaves on ``cs_gc_err_*`` to the apply engine, which answers ERROR. The
 queue takes a request only while the journal is open, which the sequencer
-records at CTRL.INIT or at ``rp_init_valid``, and while ``rp_busy``,
-``cr_fatal`` and ``pw_freeze`` are low. ``gc_req_ready`` is the AND of that
-and a registered not-full flag, so it leaves the block after one gate level.
+records at CTRL.INIT or at ``rp_init_valid``, while the registered reserve
+flag shows room for the summary reserve, and while ``rp_busy``, ``cr_fatal``
+and ``pw_freeze`` are low. ``gc_req_ready`` is the AND of that and a
+registered not-full flag, so it leaves the block after one gate level. The
+same open flag leaves the sequencer as ``cs_journal_open``, which the intake
+adds to its ``desc_ready`` gate next to ``cs_reserve_ok`` and the CSR block
+to STATUS.INTAKE_OPEN.
 
 After ``pw_freeze`` no normal record starts. Once ``jw_idle`` shows that every
-sequenced record is durable or failed, exactly one summary is sequenced. Its
+sequenced record is durable or failed, at most one summary is sequenced. Its
 length comes from a running count of the touched groups of unsequenced
 slots, so no scan is needed, and the builder walks those slots one row a
 cycle, reading their masks from the sequencer's slot table through
-``jw_cs_info_rd_*``. ``jw_summary_done`` rises when the summary is durable, or
-at once if the journal was never opened. ``cs_reserve_ok`` keeps the intake
+``jw_cs_info_rd_*``. A summary of only its header and CRC beat is not
+sequenced. The sequencer sets ``cs_summary_skip`` instead, because after a
+replay of a full ring even those 2 beats may not fit. ``jw_summary_done``
+rises when the summary is durable, or at once if the journal was never opened
+or the summary was skipped. ``cs_reserve_ok`` keeps the intake and the GC port
 closed while the ring lacks room for a full summary.
 
 The completion queue holds 64 entries. The intake starts a write only while
@@ -353,9 +360,20 @@ host read loads its AR. A host lock whose AR is still pending at the freeze,
 or that is granted after it, moves straight from ``ar_pend`` to
 ``unlock_pend``, so its read is ended without reading and without posting
 anything. Otherwise such a lock would wait for its buffer to drain, and with
-it the host's ``cpl_ready``. A host read whose AR was loaded before the freeze
-finishes, posts its beats whenever the completion output takes them, and
-unlocks at its last data beat as usual. Prefetches that hold a lock finish as
+it the host's ``cpl_ready``.
+
+A host AR loaded before the freeze may still sit in the reader's request
+register or in the memory port's AR slice, and it can no longer be withdrawn.
+The memory port reports each reader AR that completes its handshake on the
+AXI port (``ax_rd_ar_sent`` with its read tag), and the reader keeps one
+``ar_unsent`` bit per lock from the load to that report. In the first freeze
+cycle every host lock with its bit still set is marked in ``read_drop``. Such
+a read still takes its beats and unlocks at its last beat, but it pushes
+nothing into the finished-read queue and logs no read error. A host read
+whose AR handshake came at or before the take edge finishes, posts its beats
+whenever the completion output takes them, and unlocks at its last data beat
+as usual. The boundary is therefore the AR handshake seen at the port, which
+the specification names, and not the internal load. Prefetches that hold a lock finish as
 usual too, because they never wait for a buffer. A read denied after the
 freeze stays in the retry buffer, and reads still queued or stepped aside are
 not completed, because the host reissues them after replay. Reset empties the
@@ -363,8 +381,8 @@ queue and the retry buffer with the rest of the reader.
 
 After the freeze every held lock is therefore in exactly one of these phases:
 AR pending (prefetches only, and an ended host read for one cycle), AR in the
-request register, reading, unlock pending, or unlock in the request
-register. None of them waits for the completion output.
+request register, reading (possibly dropped), unlock pending, or unlock in
+the request register. None of them waits for the completion output.
 
 Power-loss controller
 ~~~~~~~~~~~~~~~~~~~~~

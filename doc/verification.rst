@@ -59,6 +59,15 @@ Test                        Cover point that must be reached, or the test fails
 ``gc_vs_prefetch``          a GC remap before, during, at the last beat of and
                             after a prefetch, and against a durable and an
                             applying commit
+``gc_journal_start``        GC requests offered from the first cycle after
+                            reset, waiting through the register writes until
+                            INIT, and again through a whole replay until
+                            REPLAY_DONE; each is taken only after that point
+                            and answered as the model expects
+``csr_journal_start``       a write and a read waiting with INTAKE_EN set and no
+                            journal started; INIT with REPLAY_START, a second
+                            INIT and a REPLAY_START after INIT each refused
+                            with PSLVERR and changing no register
 ``fail_last_entry``         a failure on the last MU after all others passed
 ``fail_abort_outstanding``  an abort with programs outstanding
 ``abort_prefetch_held``     an abort whose programs have all ended while its
@@ -71,7 +80,11 @@ Test                        Cover point that must be reached, or the test fails
 ``power_glitch``            a low one cycle shorter than DEBOUNCE and one
                             exactly as long
 ``power_reserve_full``      a power failure with the ring at the reserve and
-                            64 full slots
+                            64 full slots; after the replay a descriptor and a
+                            GC request wait until the head moves
+``power_reserve_again``     a second power failure right after that replay,
+                            with 1 beat before the head; ``quiesce_done``
+                            within 4,096 cycles and no record written
 ``power_apply_pause``       a power failure with 16 overlapping durable records
                             held by APPLY_PAUSE
 ``power_cpl_stopped``       64 full slots, eight host reads holding read locks
@@ -85,6 +98,13 @@ Test                        Cover point that must be reached, or the test fails
                             freeze completes in full with a mapping the model
                             allows, the waiting reads never complete, and
                             ``quiesce_done`` within 4,096 cycles
+``power_read_take``         a host read over a durable write held by its read
+                            lock, with its AR handshake one cycle before, at
+                            or after the take edge (seed mod 3). The first two
+                            complete with a mapping the model allows and the
+                            write is applied after their last beat, the third
+                            sends nothing, and ``desc_ready`` falls right
+                            after the computed take edge
 ``power_ppa_reuse``         a PPA released by an overwrite, granted again once
                             the head has passed that record and mapped to
                             another LPN, then a warned and a hard cut before

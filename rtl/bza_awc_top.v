@@ -296,6 +296,8 @@ module bza_awc_top (
   wire ax_rd_r_last;
   wire [1:0] ax_rd_r_resp;
   wire [BZA_RTAG_W-1:0] ax_rd_r_rtag;
+  wire ax_rd_ar_sent;
+  wire [BZA_RTAG_W-1:0] ax_rd_ar_sent_rtag;
   wire ax_rd_r_valid;
   wire ax_rp_ar_ready;
   wire ax_rp_aw_ready;
@@ -353,6 +355,8 @@ module bza_awc_top (
   wire [BZA_SLOT_W-1:0] cs_pt_rollback_take_slot;
   wire cs_pt_rollback_take_valid;
   wire cs_reserve_ok;
+  wire cs_journal_open;
+  wire cs_summary_skip;
   wire [BZA_SLOT_W-1:0] cs_rl_seq_slot;
   wire cs_rl_seq_valid;
   wire [BZA_RING_OFF_W-1:0] cs_tail;
@@ -558,6 +562,7 @@ module bza_awc_top (
       .cr_fatal(cr_fatal),
       .pw_freeze(pw_freeze),
       .cs_reserve_ok(cs_reserve_ok),
+      .cs_journal_open(cs_journal_open),
       .jw_cpl_pending(jw_cpl_pending),
       .in_cpl_valid(in_cpl_valid),
       .ca_in_cpl_ready(ca_in_cpl_ready),
@@ -814,6 +819,8 @@ module bza_awc_top (
       .cs_backlog(cs_backlog),
       .cs_cnt_ring_stall(cs_cnt_ring_stall),
       .cs_reserve_ok(cs_reserve_ok),
+      .cs_journal_open(cs_journal_open),
+      .cs_summary_skip(cs_summary_skip),
       .gc_req_valid(gc_req_valid),
       .gc_req_ready(gc_req_ready),
       .gc_req_tag(gc_req_tag),
@@ -912,6 +919,7 @@ module bza_awc_top (
       .jw_fatal(jw_fatal),
       .jw_idle(jw_idle),
       .jw_summary_done(jw_summary_done),
+      .cs_summary_skip(cs_summary_skip),
       .jw_cnt_commit(jw_cnt_commit),
       .jw_cnt_rolled_back(jw_cnt_rolled_back),
       .jw_cpl_pending(jw_cpl_pending),
@@ -1051,6 +1059,8 @@ module bza_awc_top (
       .ax_rd_r_resp(ax_rd_r_resp),
       .ax_rd_r_last(ax_rd_r_last),
       .ax_rd_r_rtag(ax_rd_r_rtag),
+      .ax_rd_ar_sent(ax_rd_ar_sent),
+      .ax_rd_ar_sent_rtag(ax_rd_ar_sent_rtag),
       .rd_sm_old_wr_valid(rd_sm_old_wr_valid),
       .rd_sm_old_wr_row(rd_sm_old_wr_row),
       .rd_sm_old_wr_data(rd_sm_old_wr_data),
@@ -1082,6 +1092,8 @@ module bza_awc_top (
       .ax_rd_r_resp(ax_rd_r_resp),
       .ax_rd_r_last(ax_rd_r_last),
       .ax_rd_r_rtag(ax_rd_r_rtag),
+      .ax_rd_ar_sent(ax_rd_ar_sent),
+      .ax_rd_ar_sent_rtag(ax_rd_ar_sent_rtag),
       .ap_ar_valid(ap_ar_valid),
       .ax_ap_ar_ready(ax_ap_ar_ready),
       .ap_ar_addr(ap_ar_addr),
@@ -1293,6 +1305,7 @@ module bza_awc_top (
       .ap_idle(ap_idle),
       .jw_idle(jw_idle),
       .cs_reserve_ok(cs_reserve_ok),
+      .cs_journal_open(cs_journal_open),
       .ap_paused(ap_paused),
       .in_slots_used(in_slots_used),
       .sm_rows_free(sm_rows_free),

@@ -13,6 +13,8 @@ module bza_axi_port (
     ax_rd_r_resp,
     ax_rd_r_last,
     ax_rd_r_rtag,
+    ax_rd_ar_sent,
+    ax_rd_ar_sent_rtag,
     ap_ar_valid,
     ax_ap_ar_ready,
     ap_ar_addr,
@@ -121,6 +123,8 @@ module bza_axi_port (
   output wire [1:0] ax_rd_r_resp;
   output wire ax_rd_r_last;
   output wire [BZA_RTAG_W-1:0] ax_rd_r_rtag;
+  output wire ax_rd_ar_sent;
+  output wire [BZA_RTAG_W-1:0] ax_rd_ar_sent_rtag;
   input wire ap_ar_valid;
   output wire ax_ap_ar_ready;
   input wire [BZA_AXI_ADDR_W-1:0] ap_ar_addr;
@@ -352,6 +356,11 @@ module bza_axi_port (
   assign axi_arlock = 1'b0;
   assign axi_arcache = AXCACHE_MODIFIABLE;
   assign axi_arprot = 3'b000;
+
+  // Report the reader's AR handshakes
+  wire [BZA_AXI_ID_W-1:0] sent_id = ar_main[AR_BITS-1-:BZA_AXI_ID_W];
+  assign ax_rd_ar_sent = axi_arvalid && axi_arready && (id_owner[sent_id] == REQ_RD);
+  assign ax_rd_ar_sent_rtag = id_tag[sent_id];
 
   // R input register
   reg r_valid_s1;

@@ -57,6 +57,8 @@ module bza_commit_seq (
     cs_backlog,
     cs_cnt_ring_stall,
     cs_reserve_ok,
+    cs_journal_open,
+    cs_summary_skip,
     gc_req_valid,
     gc_req_ready,
     gc_req_tag,
@@ -132,6 +134,8 @@ module bza_commit_seq (
   output wire [4:0] cs_backlog;
   output wire cs_cnt_ring_stall;
   output wire cs_reserve_ok;
+  output wire cs_journal_open;
+  output wire cs_summary_skip;
   input wire gc_req_valid;
   output wire gc_req_ready;
   input wire [BZA_GC_TAG_W-1:0] gc_req_tag;
@@ -343,7 +347,9 @@ module bza_commit_seq (
   reg retire_block_q;
   reg [1:0] freeze_age_q;
   reg journal_open_q;
+  reg reserve_ok_q;
   reg summary_loaded_q;
+  reg summary_skipped_q;
 
   wire retire_known = !retire_block_q;
   wire retire_pending = (retire_cnt_q != 4'd0) && retire_known;
@@ -378,6 +384,7 @@ module bza_commit_seq (
       .gc_req_src_ppa(gc_req_src_ppa),
       .gc_req_dst_ppa(gc_req_dst_ppa),
       .journal_open(journal_open_q),
+      .reserve_ok(reserve_ok_q),
       .rp_busy(rp_busy),
       .cr_fatal(cr_fatal),
       .pw_freeze(pw_freeze),
@@ -437,7 +444,6 @@ module bza_commit_seq (
   wire offer_held = rec_valid_q && offered_q;
   wire summary_due = pw_freeze && journal_open_q && !summary_loaded_q && !jw_fatal && freeze_settled
       && jw_idle && !offer_held && gc_collected && retire_known;
-  wire load_summary = summary_due;
 
   // Size the record sections
   wire [2:0] retire_beats_now = retired_beats(retire_cnt_q);
@@ -451,6 +457,14 @@ module bza_commit_seq (
   wire [BZA_REC_LEN_W-1:0] summary_len = unseq_groups_q
       + {{(BZA_REC_LEN_W - 3) {1'b0}}, retire_beats_now}
       + {{(BZA_REC_LEN_W - 1) {1'b0}}, drop_beat_now} + RECORD_OVERHEAD;
+
+  // Skip a summary with nothing to release
+  // After a replay of a full ring the tail may sit one beat short of the
+  // head, where not even an empty summary fits, and quiesce_done would wait
+  // for ever.
+  wire summary_empty = (summary_len == RECORD_OVERHEAD);
+  wire load_summary = summary_due && !summary_empty;
+  wire skip_summary = summary_due && summary_empty;
 
   // Pack the section beats into the aux word
   function [BZA_LPN_W-1:0] release_aux;
@@ -487,8 +501,14 @@ module bza_commit_seq (
       rec_summary_q <= 1'b0;
       rec_has_slot_q <= 1'b0;
       summary_loaded_q <= 1'b0;
+      summary_skipped_q <= 1'b0;
       gc_next_q <= 1'b0;
     end else begin
+      if (skip_summary) begin
+        rec_valid_q <= 1'b0;
+        summary_loaded_q <= 1'b1;
+        summary_skipped_q <= 1'b1;
+      end
       if (load_summary) begin
         rec_valid_q <= 1'b1;
         rec_type_q <= BZA_REC_RELEASE;
@@ -585,7 +605,6 @@ module bza_commit_seq (
   reg [4:0] backlog_q;
   reg stall_counted_q;
   reg ring_stall_q;
-  reg reserve_ok_q;
 
   wire init_now = cr_init || rp_init_valid;
   wire [BZA_RING_OFF_W-1:0] init_off = rp_init_valid ? rp_stop_off : cr_head_off;
@@ -730,6 +749,8 @@ module bza_commit_seq (
   assign cs_backlog = backlog_q;
   assign cs_cnt_ring_stall = ring_stall_q;
   assign cs_reserve_ok = reserve_ok_q;
+  assign cs_journal_open = journal_open_q;
+  assign cs_summary_skip = summary_skipped_q;
 
   // In-flight count of the GC queue, read only by the checker
   /* verilator lint_off UNUSEDSIGNAL */

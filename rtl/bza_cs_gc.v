@@ -10,6 +10,7 @@ module bza_cs_gc (
     gc_req_src_ppa,
     gc_req_dst_ppa,
     journal_open,
+    reserve_ok,
     rp_busy,
     cr_fatal,
     pw_freeze,
@@ -46,6 +47,7 @@ module bza_cs_gc (
   input wire [BZA_PPA_W-1:0] gc_req_src_ppa;
   input wire [BZA_PPA_W-1:0] gc_req_dst_ppa;
   input wire journal_open;
+  input wire reserve_ok;
   input wire rp_busy;
   input wire cr_fatal;
   input wire pw_freeze;
@@ -74,8 +76,10 @@ module bza_cs_gc (
   // Open the port only while the journal runs
   // A request taken before CTRL.INIT or a finished replay has set the tail
   // would be sequenced from the reset values, so the port waits for that, and
-  // it closes again while a replay runs and after a fatal error.
-  wire port_open = journal_open && !rp_busy && !cr_fatal && !pw_freeze;
+  // it closes again while a replay runs and after a fatal error. It also
+  // waits, like the intake, while the ring lacks the summary reserve, so a
+  // later power failure always has room for its summary.
+  wire port_open = journal_open && reserve_ok && !rp_busy && !cr_fatal && !pw_freeze;
 
   reg ready_q;
   wire push = gc_req_valid && gc_req_ready;

@@ -40,6 +40,7 @@ module bza_csr (
     ap_idle,
     jw_idle,
     cs_reserve_ok,
+    cs_journal_open,
     ap_paused,
     in_slots_used,
     sm_rows_free,
@@ -129,6 +130,7 @@ module bza_csr (
   input wire ap_idle;
   input wire jw_idle;
   input wire cs_reserve_ok;
+  input wire cs_journal_open;
   input wire ap_paused;
   input wire [6:0] in_slots_used;
   input wire [BZA_ROWCNT_W-1:0] sm_rows_free;
@@ -291,6 +293,7 @@ module bza_csr (
   reg [IRQS-1:0] irq_status;
   reg init_pulse;
   reg replay_pulse;
+  reg start_taken;
   reg fatal;
 
   // Captured state
@@ -349,7 +352,7 @@ module bza_csr (
   );
 
   // Status word
-  wire intake_open = intake_en && !fatal && !pw_taken && cs_reserve_ok;
+  wire intake_open = intake_en && !fatal && !pw_taken && cs_reserve_ok && cs_journal_open;
   wire [31:0] status_word = {
     3'b000,
     cs_backlog,
@@ -475,7 +478,14 @@ module bza_csr (
   // Read data and PSLVERR are registered in the setup phase and shown in the
   // access phase, so the zero-wait read path starts from flops.
   wire debounce_zero = (word == W_DEBOUNCE) && pstrb[0] && (pwdata[BZA_DEBOUNCE_W-1:0] == {BZA_DEBOUNCE_W{1'b0}});
-  wire transfer_ok = pwrite ? (writable && !debounce_zero) : readable;
+
+  // Refuse a second journal start
+  // INIT and REPLAY_START are taken once per reset, and never together,
+  // because either one after the journal has started would move the tail
+  // under records in flight.
+  wire start_bits = (word == W_CTRL) && pstrb[1] && (pwdata[8] || pwdata[9]);
+  wire start_refused = start_bits && (start_taken || (pwdata[8] && pwdata[9]));
+  wire transfer_ok = pwrite ? (writable && !debounce_zero && !start_refused) : readable;
   reg [31:0] rdata_q;
   reg slverr_q;
   reg write_ok;
@@ -562,7 +572,11 @@ module bza_csr (
       irq_enable <= {IRQS{1'b0}};
       init_pulse <= 1'b0;
       replay_pulse <= 1'b0;
+      start_taken <= 1'b0;
     end else begin
+      if (do_write && (word == W_CTRL) && pstrb[1] && (wdata[8] || wdata[9])) begin
+        start_taken <= 1'b1;
+      end
       init_pulse   <= do_write && (word == W_CTRL) && pstrb[1] && wdata[8];
       replay_pulse <= do_write && (word == W_CTRL) && pstrb[1] && wdata[9];
       if (do_write) begin

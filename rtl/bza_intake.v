@@ -13,6 +13,7 @@ module bza_intake (
     cr_fatal,
     pw_freeze,
     cs_reserve_ok,
+    cs_journal_open,
     jw_cpl_pending,
     in_cpl_valid,
     ca_in_cpl_ready,
@@ -67,6 +68,7 @@ module bza_intake (
   input wire cr_fatal;
   input wire pw_freeze;
   input wire cs_reserve_ok;
+  input wire cs_journal_open;
   input wire [6:0] jw_cpl_pending;
   output wire in_cpl_valid;
   input wire ca_in_cpl_ready;
@@ -112,10 +114,12 @@ module bza_intake (
   localparam [6:0] CHUNK_END = BZA_CHUNK_MUS[6:0];
 
   // Descriptor queue
-  // Open only while the ring keeps the full summary reserve
-  // After a power failure the summary may have used the reserve. Intake stays
-  // closed until firmware moves the head, so the next summary always fits.
-  wire accept_en = cr_intake_en && !cr_fatal && !pw_freeze && cs_reserve_ok;
+  // Open only while the journal runs and keeps the summary reserve
+  // A write taken before CTRL.INIT or a finished replay would be sequenced
+  // from the reset values. After a power failure the summary may have used
+  // the reserve, and intake stays closed until firmware moves the head, so
+  // the next summary always fits.
+  wire accept_en = cr_intake_en && !cr_fatal && !pw_freeze && cs_reserve_ok && cs_journal_open;
   wire queue_ready;
   wire head_valid;
   wire head_take;

@@ -86,6 +86,7 @@ module bza_journal_wr (
     jw_fatal,
     jw_idle,
     jw_summary_done,
+    cs_summary_skip,
     jw_cnt_commit,
     jw_cnt_rolled_back,
     jw_cpl_pending,
@@ -182,6 +183,7 @@ module bza_journal_wr (
   output wire jw_fatal;
   output wire jw_idle;
   output wire jw_summary_done;
+  input wire cs_summary_skip;
   output wire jw_cnt_commit;
   output wire jw_cnt_rolled_back;
   output wire [6:0] jw_cpl_pending;
@@ -744,7 +746,8 @@ module bza_journal_wr (
 
   // Track the journal and the summary
   // Without an open journal nothing can be summarized, so the summary is
-  // reported done at the freeze. After a write error it is never reported.
+  // reported done at the freeze, and so is a summary that the sequencer
+  // skipped as empty. After a write error it is never reported.
   reg journal_open_q;
   reg summary_done_q;
 
@@ -757,7 +760,7 @@ module bza_journal_wr (
         journal_open_q <= 1'b1;
       end
       if ((record_durable && (head_type == BZA_REC_RELEASE) && head_summary)
-          || (pw_freeze && !journal_open_q && !fatal_q)) begin
+          || (pw_freeze && (!journal_open_q || cs_summary_skip) && !fatal_q)) begin
         summary_done_q <= 1'b1;
       end
     end

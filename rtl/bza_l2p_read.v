@@ -35,6 +35,8 @@ module bza_l2p_read (
     ax_rd_r_resp,
     ax_rd_r_last,
     ax_rd_r_rtag,
+    ax_rd_ar_sent,
+    ax_rd_ar_sent_rtag,
     rd_sm_old_wr_valid,
     rd_sm_old_wr_row,
     rd_sm_old_wr_data,
@@ -89,6 +91,8 @@ module bza_l2p_read (
   input wire [1:0] ax_rd_r_resp;
   input wire ax_rd_r_last;
   input wire [BZA_RTAG_W-1:0] ax_rd_r_rtag;
+  input wire ax_rd_ar_sent;
+  input wire [BZA_RTAG_W-1:0] ax_rd_ar_sent_rtag;
   output wire rd_sm_old_wr_valid;
   output wire [BZA_ROW_W-1:0] rd_sm_old_wr_row;
   output wire [BZA_ROW_BITS-1:0] rd_sm_old_wr_data;
@@ -209,6 +213,9 @@ module bza_l2p_read (
   reg [BZA_RLOCKS-1:0] ar_pend;
   reg [BZA_RLOCKS-1:0] unlock_pend;
   reg [BZA_RLOCKS-1:0] post_busy;
+  reg [BZA_RLOCKS-1:0] ar_unsent;
+  reg [BZA_RLOCKS-1:0] read_drop;
+  reg freeze_seen;
 
   // Lock request state
   reg [1:0] pf_lock_state;
@@ -496,12 +503,40 @@ module bza_l2p_read (
   wire [BZA_ROWLIST_W-1:0] beat_rows = ctx_rows[beat_lock];
   wire beat_err = err_seen[beat_lock] || (ax_rd_r_resp != BZA_AXI_OKAY);
   wire host_beat = ax_rd_r_valid && beat_host;
-  wire host_done = host_beat && ax_rd_r_last;
+  wire host_done = host_beat && ax_rd_r_last && !read_drop[beat_lock];
 
   // Context and pending bits
   wire [BZA_RLOCKS-1:0] grant_onehot = (grant_pf || grant_host) ? ({{(BZA_RLOCKS - 1) {1'b0}}, 1'b1} << grant_lock) : {BZA_RLOCKS{1'b0}};
   wire post_done;
   wire [BZA_RLOCK_W-1:0] post_lock;
+
+  // Drop host reads whose AR is still inside the block at the take
+  // An AR already handed to the memory port cannot be withdrawn, so the read
+  // keeps its lock until RLAST and its beats are thrown away. This makes the
+  // AR handshake at the take edge, as seen on the AXI port, the boundary
+  // between reads that complete and reads that are ended.
+  wire [BZA_RLOCKS-1:0] ar_load_onehot = ar_load ? ({{(BZA_RLOCKS - 1) {1'b0}}, 1'b1} << ar_pick) : {BZA_RLOCKS{1'b0}};
+  wire [BZA_RLOCKS-1:0] ar_sent_onehot = ax_rd_ar_sent ?
+      ({{(BZA_RLOCKS - 1) {1'b0}}, 1'b1} << ax_rd_ar_sent_rtag[BZA_RLOCK_W-1:0]) : {BZA_RLOCKS{1'b0}};
+  reg [BZA_RLOCKS-1:0] host_mask;
+  always @(*) begin
+    for (i = 0; i < BZA_RLOCKS; i = i + 1) begin
+      host_mask[i] = (ctx_class[i] == BZA_RL_HOST);
+    end
+  end
+  wire freeze_first = pw_freeze && !freeze_seen;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_unsent   <= {BZA_RLOCKS{1'b0}};
+      read_drop   <= {BZA_RLOCKS{1'b0}};
+      freeze_seen <= 1'b0;
+    end else begin
+      freeze_seen <= pw_freeze;
+      ar_unsent <= (ar_unsent & ~ar_sent_onehot) | ar_load_onehot;
+      read_drop <= (read_drop & ~grant_onehot) | (freeze_first ? (ar_unsent & host_mask) : {BZA_RLOCKS{1'b0}});
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -746,7 +781,7 @@ module bza_l2p_read (
   // Queue levels and the spare tag bit are watched by the bound checker only.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_status = (^pf_count) ^ (^host_count) ^ (^done_count) ^ done_in_ready ^ cpl_in_ready ^
-      (^ax_rd_r_rtag);
+      (^ax_rd_r_rtag) ^ (^ax_rd_ar_sent_rtag);
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -291,7 +291,7 @@ module bza_commit_seq_summary_formal (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       summary_taken <= 1'b0;
-    end else if (summary_offer && jw_cs_ready) begin
+    end else if ((summary_offer && jw_cs_ready) || u_dut.skip_summary) begin
       summary_taken <= 1'b1;
     end
   end

@@ -127,6 +127,8 @@ module bza_l2p_read_release_formal (
       .ax_rd_r_resp(ax_rd_r_resp),
       .ax_rd_r_last(ax_rd_r_last),
       .ax_rd_r_rtag(ax_rd_r_rtag),
+      .ax_rd_ar_sent(rd_ar_valid && ax_rd_ar_ready),
+      .ax_rd_ar_sent_rtag(rd_ar_rtag),
       .rd_sm_old_wr_valid(rd_sm_old_wr_valid),
       .rd_sm_old_wr_row(rd_sm_old_wr_row),
       .rd_sm_old_wr_data(rd_sm_old_wr_data),

@@ -137,7 +137,7 @@ void AxiDram::drive(bool junk) {
   }
   awready_ = !rng_.chance(backpressure);
   wready_ = !rng_.chance(backpressure);
-  arready_ = !rng_.chance(backpressure);
+  arready_ = !rng_.chance(backpressure) && !hold_ar;
   top_->axi_awready = awready_;
   top_->axi_wready = wready_;
   top_->axi_arready = arready_;

@@ -78,6 +78,7 @@ class AxiDram {
   // Configuration
   int latency = 100;
   double backpressure = 0.25;
+  bool hold_ar = false;
   uint64_t ring_base = 0;
   uint64_t l2p_base = 0;
 

@@ -181,8 +181,8 @@ void test_csr_access(Env& env) {
       case kRw: {
         uint32_t ones = 0xFFFFFFFFu;
 
-        // CTRL.REPLAY_START would walk an empty ring, so leave it out here
-        if (info.addr == BZA_REG_CTRL) ones &= ~BZA_CTRL_REPLAY_START_MASK;
+        // Leave the journal start bits out, since only one start is taken per reset
+        if (info.addr == BZA_REG_CTRL) ones &= ~(BZA_CTRL_REPLAY_START_MASK | BZA_CTRL_INIT_MASK);
         static const uint32_t patterns[] = {0xFFFFFFFFu, 0xA5A5A5A5u, 0x5A5A5A5Au, 0x00000001u};
         for (uint32_t pattern : patterns) {
           uint32_t data = pattern & ones;
@@ -247,7 +247,7 @@ void test_csr_access(Env& env) {
 
   // Check that pulses read back 0 and leave the other CTRL bits alone
   write_ok(env, "CTRL", BZA_REG_CTRL, BZA_CTRL_APPLY_PAUSE_MASK);
-  write_ok(env, "CTRL", BZA_REG_CTRL, BZA_CTRL_CLEAR_COUNTERS_MASK | BZA_CTRL_INIT_MASK, 0x2);
+  write_ok(env, "CTRL", BZA_REG_CTRL, BZA_CTRL_CLEAR_COUNTERS_MASK, 0x2);
   uint32_t ctrl = read_ok(env, "CTRL", BZA_REG_CTRL);
   if (ctrl != BZA_CTRL_APPLY_PAUSE_MASK)
     env.report.fail("CTRL reads 0x%08x after pulses written through byte 1, expected 0x%08x", ctrl,
@@ -701,12 +701,79 @@ void test_errlog_same_cycle(Env& env) {
   env.final_checks();
 }
 
+// One journal start per reset, and no intake before it
+
+void test_csr_journal_start(Env& env) {
+  env.power_up();
+  env.pick_chunks(16);
+  env.init_table();
+  env.head_off = 1000 + env.rng.uniform(0, 4000);
+  env.head_seq = ((uint64_t)env.rng.uniform(1, 9) << 32) | env.rng.uniform(0, 0xFFFF);
+
+  // Set up the registers and open INTAKE_EN with no journal
+  write_ok(env, "L2P_BASE_LO", BZA_REG_L2P_BASE_LO, (uint32_t)env.l2p_base & 0xFFFFF000u);
+  write_ok(env, "L2P_BASE_HI", BZA_REG_L2P_BASE_HI, (uint32_t)(env.l2p_base >> 32) & 0xFF);
+  write_ok(env, "JNL_BASE_LO", BZA_REG_JNL_BASE_LO, (uint32_t)env.jnl_base & 0xFFFFF000u);
+  write_ok(env, "JNL_BASE_HI", BZA_REG_JNL_BASE_HI, (uint32_t)(env.jnl_base >> 32) & 0xFF);
+  write_ok(env, "HEAD_OFF", BZA_REG_HEAD_OFF, env.head_off);
+  write_ok(env, "HEAD_SEQ_LO", BZA_REG_HEAD_SEQ_LO, (uint32_t)env.head_seq);
+  write_ok(env, "HEAD_SEQ_HI", BZA_REG_HEAD_SEQ_HI, (uint32_t)(env.head_seq >> 32));
+  write_ok(env, "CTRL", BZA_REG_CTRL, BZA_CTRL_INTAKE_EN_MASK);
+  env.host.push(env.range_desc(false, env.chunks[0], 0, 8));
+  env.host.push(env.range_desc(true, env.chunks[1], 4, 4));
+  env.run(env.rng.uniform(100, 300));
+  uint32_t status = read_ok(env, "STATUS", BZA_REG_STATUS);
+  if (status & BZA_STATUS_INTAKE_OPEN_MASK)
+    env.report.fail("STATUS 0x%08x has INTAKE_OPEN set with INTAKE_EN and no journal started", status);
+  if (env.host.queued() != 2 || !env.model->commands().empty())
+    env.report.fail("%zu descriptors taken with INTAKE_EN set before the journal started", 2 - env.host.queued());
+  env.report.note("intake closed with INTAKE_EN set and no journal started");
+
+  // Refuse INIT and REPLAY_START together
+  uint32_t tail = read_ok(env, "TAIL_OFF", BZA_REG_TAIL_OFF);
+  expect_refused_write(env, "CTRL", BZA_REG_CTRL, BZA_CTRL_INIT_MASK | BZA_CTRL_REPLAY_START_MASK);
+  env.run(8);
+  status = read_ok(env, "STATUS", BZA_REG_STATUS);
+  uint32_t ctrl = read_ok(env, "CTRL", BZA_REG_CTRL);
+  uint32_t tail_after = read_ok(env, "TAIL_OFF", BZA_REG_TAIL_OFF);
+  if (status & (BZA_STATUS_REPLAY_BUSY_MASK | BZA_STATUS_REPLAY_DONE_MASK | BZA_STATUS_INTAKE_OPEN_MASK))
+    env.report.fail("STATUS 0x%08x after a refused write of INIT and REPLAY_START", status);
+  if (ctrl != BZA_CTRL_INTAKE_EN_MASK)
+    env.report.fail("CTRL reads 0x%08x after a refused write, expected INTAKE_EN kept", ctrl);
+  if (tail_after != tail) env.report.fail("TAIL_OFF moved from %u to %u by a refused INIT", tail, tail_after);
+  if (!env.dram.read_log.empty()) env.report.fail("%zu AXI reads after a refused REPLAY_START", env.dram.read_log.size());
+  env.report.note("INIT with REPLAY_START refused");
+
+  // Start the journal, then take the waiting descriptors
+  if (!env.bring_up(true)) return;
+  env.run_until([&] { return env.host.queued() == 0; }, 2000, "the waiting descriptors");
+
+  // Refuse a second INIT and a REPLAY_START after it
+  uint32_t moved_head = (env.head_off + 77) % kRingBeats;
+  write_ok(env, "HEAD_OFF", BZA_REG_HEAD_OFF, moved_head);
+  expect_refused_write(env, "CTRL", BZA_REG_CTRL, BZA_CTRL_INIT_MASK | BZA_CTRL_INTAKE_EN_MASK);
+  expect_refused_write(env, "CTRL", BZA_REG_CTRL, BZA_CTRL_REPLAY_START_MASK, 0x2);
+  write_ok(env, "HEAD_OFF", BZA_REG_HEAD_OFF, env.head_off);
+  status = read_ok(env, "STATUS", BZA_REG_STATUS);
+  ctrl = read_ok(env, "CTRL", BZA_REG_CTRL);
+  if (status & (BZA_STATUS_REPLAY_BUSY_MASK | BZA_STATUS_REPLAY_DONE_MASK))
+    env.report.fail("STATUS 0x%08x shows a replay after a refused REPLAY_START", status);
+  if (ctrl != BZA_CTRL_INTAKE_EN_MASK) env.report.fail("CTRL reads 0x%08x after refused writes", ctrl);
+  env.report.note("second INIT and REPLAY_START after INIT refused");
+
+  // Check that the journal carries on from the first INIT
+  uint64_t when = env.cycle;
+  for (int i = 0; i < 40; i++) env.host.push(env.random_desc(0.3, 0.05), when += env.rng.uniform(5, 40));
+  if (env.drain(200000)) env.final_checks();
+}
+
 TestRegistrar csr_access("csr_access", test_csr_access);
 TestRegistrar errlog_same_cycle("errlog_same_cycle", test_errlog_same_cycle);
 TestRegistrar csr_seq_pair("csr_seq_pair", test_csr_seq_pair);
 TestRegistrar csr_causes("csr_causes", test_csr_causes);
 TestRegistrar csr_errlog_irq("csr_errlog_irq", test_csr_errlog_irq);
 TestRegistrar csr_fatal("csr_fatal", test_csr_fatal);
+TestRegistrar csr_journal_start("csr_journal_start", test_csr_journal_start);
 
 }  // namespace
 }  // namespace bza

@@ -1532,11 +1532,12 @@ void fill_to_reserve(PowerHarness& harness, uint32_t beats) {
 
 // DR-6 and R-6: a power failure with the ring at the reserve and every slot full
 
-void test_power_reserve_full(Env& env) {
-  PowerHarness harness(env);
+// Fill the ring to the reserve and 64 slots, then take a power failure whose
+// summary fills the reserve, and replay
+bool fill_reserve_and_cut(Env& env, PowerHarness& harness) {
   harness.start_cold(80);
   fill_to_reserve(harness, kRingBeats - kSummaryReserve - 2);
-  if (!harness.recover(false, false)) return;
+  if (!harness.recover(false, false)) return false;
   harness.resume(false);
   harness.checkpoints_enabled = false;
 
@@ -1586,23 +1587,76 @@ void test_power_reserve_full(Env& env) {
                   "after %" PRIu64 " cycles",
                   summary, harness.quiesce_cycle - harness.fall_cycle);
   if (summary != kSummaryReserve) env.report.fail("summary of %u beats, expected %u", summary, kSummaryReserve);
-  if (!harness.recover(false, false)) return;
+
+  // Drop the failure picker, which refers to this function's state
+  env.flash.fail_if = nullptr;
+  return harness.recover(false, false);
+}
+
+void test_power_reserve_full(Env& env) {
+  PowerHarness harness(env);
+  if (!fill_reserve_and_cut(env, harness)) return;
 
   // intake stays closed until the head moves
   harness.resume(false);
-  env.flash.fail_if = nullptr;
   Desc late = write_desc(env, env.chunks[70], 0, 4);
   env.host.push(late);
+
+  // The GC port stays closed with it
+  bool gc_offered = false;
+  for (uint32_t mu = 0; mu < kChunkMus && !gc_offered; mu++) {
+    uint32_t lpn = (env.chunks[71] << 5) | mu;
+    uint32_t source = env.model->current(lpn);
+    if (source == kPpaNone) continue;
+    env.host.push_gc(GcReq{env.next_gc_tag(), lpn, source, env.next_gc_ppa++});
+    gc_offered = true;
+  }
   env.run(3000);
-  status = env.apb_read(reg::kStatus);
+  uint32_t status = env.apb_read(reg::kStatus);
   if (!env.model->commands().empty() || env.top->desc_ready)
     env.report.fail("descriptor accepted with the ring inside the summary reserve (STATUS 0x%08x)", status);
-  env.report.note("intake closed after the replay, STATUS.INTAKE_OPEN %u", status & 1);
+  if (!gc_offered) env.report.fail("no mapped LPN to offer a GC request on");
+  if (env.host.gc_queued() != 1 || env.top->gc_req_ready)
+    env.report.fail("GC request taken with the ring inside the summary reserve");
+  env.report.note("intake and GC port closed after the replay, STATUS.INTAKE_OPEN %u", status & 1);
   harness.checkpoints_enabled = true;
   harness.checkpoint();
   env.watchdog_enabled = true;
   if (env.drain(40000)) env.final_checks();
   if (env.model->commands().empty()) env.report.fail("intake did not open after the head moved");
+  if (env.host.gc_queued() != 0) env.report.fail("GC request not taken after the head moved");
+}
+
+// A second power failure right after the replay of a full ring
+// The replay leaves the tail one beat short of the head, where not even an
+// empty summary fits, so the quiesce must write nothing.
+
+void test_power_reserve_again(Env& env) {
+  PowerHarness harness(env);
+  if (!fill_reserve_and_cut(env, harness)) return;
+  harness.resume(false);
+  harness.checkpoints_enabled = false;
+  uint32_t tail = env.apb_read(reg::kTailOff) & 0x3FFF;
+  uint32_t used = (tail + kRingBeats - harness.head_off) % kRingBeats;
+  env.report.note("replay left %u beats used, %u before the head", used, kRingBeats - 1 - used);
+  if (kRingBeats - 1 - used >= 2) env.report.fail("replay left room for an empty summary, so the case is not reached");
+
+  // Take the second power failure with nothing to summarize
+  size_t records = env.record_log.size();
+  harness.arm_cut(CutKind::kWarned, env.cycle + 1, Tear::kKeepArrived);
+  env.run(2);
+  harness.finish_warned_cut([&] {
+    if (env.record_log.size() != records)
+      env.report.fail("%zu records written by a power failure with nothing to summarize", env.record_log.size() - records);
+  });
+  env.report.note("second power failure: quiesce_done after %" PRIu64 " cycles",
+                  harness.quiesce_cycle - harness.fall_cycle);
+  if (!harness.recover(false, false)) return;
+  harness.resume(false);
+  harness.checkpoints_enabled = true;
+  harness.checkpoint();
+  for (int i = 0; i < 8; i++) env.host.push(write_desc(env, env.chunks[70 + i], 0, 8));
+  if (env.drain(40000)) env.final_checks();
 }
 
 // R-5 and DR-9: a power failure while APPLY_PAUSE holds a backlog of sixteen overlapping records
@@ -1906,6 +1960,110 @@ void test_power_cpl_return(Env& env) {
   print_stats(env, harness.stats);
 }
 
+// A read's AR handshake one cycle before, at or after the take, with an
+// overlapping durable write held from applying by its read lock
+//
+// The seed places the handshake: seed mod 3 gives 1 before, at or after the
+// take edge. The read completes in the first two cases, with the mapping from
+// before the write, and the write is applied only after the read's last
+// beat. In the third case the read is ended and sends nothing.
+
+void test_power_read_take(Env& env) {
+  int place = (int)(env.report.seed % 3) - 1;
+  PowerHarness harness(env);
+  harness.start(16, true);
+  harness.checkpoints_enabled = false;
+  env.watchdog_enabled = false;
+  env.dram.backpressure = 0.0;
+  env.host.cpl_backpressure = 0.0;
+  uint32_t chunk = env.chunks[0];
+  uint64_t table_addr = env.l2p_base + 128ull * chunk;
+
+  // Start a write whose programs finish after the read is granted
+  Desc write = write_desc(env, chunk, 0, 32);
+  env.flash.latency_by_htag[write.tag] = {1500, 1500};
+  env.host.push(write);
+  env.run(400);
+
+  // Hold ARREADY and let the overlapping read take its lock and raise its AR
+  env.dram.hold_ar = true;
+  Desc read = env.range_desc(true, chunk, 0, 32);
+  env.host.push(read);
+  env.run_until([&] { return env.top->axi_arvalid && env.top->axi_araddr == table_addr; }, 2000,
+                "the read's AR held at the port");
+  if (!env.ok()) return;
+  const Command* writer = env.model->by_tag(write.tag);
+  const Command* reader = env.model->by_tag(read.tag);
+  if (!writer || !reader) {
+    env.report.fail("write or read not accepted");
+    return;
+  }
+
+  // Wait until the write is durable and its apply waits behind the read lock
+  env.run_until([&] { return writer->committed && writer->completed; }, 6000, "the write to be durable");
+  env.run(200);
+  if (!env.ok()) return;
+  uint32_t backlog = reg::status_backlog(env.apb_read(reg::kStatus));
+  if (backlog != 1) env.report.fail("BACKLOG %u with the write durable behind the read lock, expected 1", backlog);
+  if (env.dram.read_word(table_addr) != env.model->initial(chunk << 5))
+    env.report.fail("the write was applied while the read held its lock");
+
+  // Track where desc_ready falls, which is the cycle after the take edge
+  uint64_t closed_at = 0;
+  auto harness_hook = env.step_hook;
+  env.step_hook = [&] {
+    harness_hook();
+    if (closed_at == 0 && harness.fall_cycle != 0 && !env.top->desc_ready) closed_at = env.cycle;
+  };
+
+  // Drop power_fail_n, then open ARREADY for one handshake at the chosen edge
+  uint64_t fall = env.cycle + 1;
+  uint64_t take = fall + BZA_DEBOUNCE_RESET + 1;
+  uint64_t handshake = take + place;
+  harness.arm_cut(CutKind::kWarned, fall, Tear::kKeepArrived);
+  env.run(handshake - env.cycle);
+  env.dram.hold_ar = false;
+  env.step();
+  env.run(4);
+  if (!env.ok()) return;
+  if (harness.fall_cycle != fall) env.report.fail("power_fail_n fell at %" PRIu64 ", expected %" PRIu64,
+                                                  harness.fall_cycle, fall);
+  if (closed_at != take + 1)
+    env.report.fail("desc_ready fell in cycle %" PRIu64 ", expected %" PRIu64 " after the take edge %" PRIu64, closed_at,
+                    take + 1, take);
+
+  // Check what the host sees once quiesce is done
+  harness.finish_warned_cut([&] {
+    env.run(600);
+    ReadBurst burst;
+    for (const ReadBurst& logged : env.dram.read_log)
+      if (logged.addr == table_addr && logged.ar_cycle >= reader->accept_cycle) burst = logged;
+    if (burst.ar_cycle != handshake) {
+      env.report.fail("read AR handshake at %" PRIu64 ", expected %" PRIu64, burst.ar_cycle, handshake);
+      return;
+    }
+    env.report.note("read AR handshake %d cycles from the take edge at %" PRIu64, place, take);
+    uint64_t apply_aw = 0;
+    for (const WriteBurst& logged : env.dram.write_log)
+      if (logged.id == 1 && logged.addr == table_addr && logged.aw_cycle > reader->accept_cycle) apply_aw = logged.aw_cycle;
+    if (!apply_aw) env.report.fail("the durable write was not applied before quiesce_done");
+    if (place <= 0) {
+      if (!reader->completed)
+        env.report.fail("read with its AR handshake %d cycles from the take was not completed", place);
+      else
+        env.model->check_reads_after_power_fail();
+      if (apply_aw && apply_aw <= burst.last_cycle)
+        env.report.fail("write applied at %" PRIu64 " before the read's last beat at %" PRIu64, apply_aw,
+                        burst.last_cycle);
+    } else if (reader->completed || reader->next_group != 0) {
+      env.report.fail("read with its AR handshake after the take sent %u completion beats", reader->next_group);
+    }
+    env.report.note("read %s, write applied at %" PRIu64 ", read's last beat at %" PRIu64,
+                    reader->completed ? "completed" : "ended", apply_aw, burst.last_cycle);
+  });
+  harness.recover(false);
+}
+
 // Review case R-1: a released PPA granted again once the head has passed its record
 
 void test_power_ppa_reuse(Env& env) {
@@ -2122,6 +2280,8 @@ TestRegistrar register_reset_quiesce("power_reset_quiesce", test_power_reset_qui
 TestRegistrar register_quiesce_bound("power_quiesce_bound", test_power_quiesce_bound);
 TestRegistrar register_cpl_stopped("power_cpl_stopped", test_power_cpl_stopped);
 TestRegistrar register_cpl_return("power_cpl_return", test_power_cpl_return);
+TestRegistrar register_read_take("power_read_take", test_power_read_take);
+TestRegistrar register_reserve_again("power_reserve_again", test_power_reserve_again);
 TestRegistrar register_ppa_reuse("power_ppa_reuse", test_power_ppa_reuse);
 }  // namespace
 

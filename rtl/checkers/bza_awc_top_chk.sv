@@ -94,7 +94,9 @@ module bza_awc_top_chk (
     pslverr,
     power_fail_n,
     quiesce_done,
-    irq
+    irq,
+    cr_init,
+    rp_init_valid
 );
 
   `include "bza_params.vh"
@@ -197,6 +199,8 @@ module bza_awc_top_chk (
   input logic power_fail_n;
   input logic quiesce_done;
   input logic irq;
+  input logic cr_init;
+  input logic rp_init_valid;
   /* verilator lint_on UNUSEDSIGNAL */
 
   localparam [2:0] AXI_SIZE_16B = 3'b100;
@@ -456,6 +460,18 @@ module bza_awc_top_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       cpl_valid && cpl_opcode == BZA_OP_WRITE |-> cpl_last && cpl_mask == '0)
   else $error("write completion with more than one beat or a lane mask");
+
+  // Intake before the journal starts
+  // The checker keeps its own record of CTRL.INIT and of a finished replay.
+  logic journal_started;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) journal_started <= 1'b0;
+    else if (cr_init || rp_init_valid) journal_started <= 1'b1;
+  end
+
+  intake_closed_until_started :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_ready |-> journal_started)
+  else $error("descriptor can be taken before the journal started");
 
   /* verilator lint_on SYNCASYNCNET */
 

@@ -48,7 +48,8 @@ module bza_commit_seq_chk (
     cs_gc_err_tag,
     jw_idle,
     jw_fatal,
-    journal_open_q
+    journal_open_q,
+    cs_summary_skip
 );
 
   `include "bza_params.vh"
@@ -102,6 +103,7 @@ module bza_commit_seq_chk (
   input logic jw_idle;
   input logic jw_fatal;
   input logic journal_open_q;
+  input logic cs_summary_skip;
 
   wire record_go = cs_jw_valid && jw_cs_ready;
   wire init_now = cr_init || rp_init_valid;
@@ -176,6 +178,11 @@ module bza_commit_seq_chk (
     else if (record_go && summary) summaries <= summaries + 1;
   end
 
+  // An empty summary is skipped, and then none is written
+  summary_skip_after_freeze :
+  assert property (@(posedge clk) disable iff (!rst_n) cs_summary_skip |-> pw_freeze && summaries == 0)
+  else $error("summary skipped before the freeze or after one was written");
+
   summary_once_after_freeze :
   assert property (@(posedge clk) disable iff (!rst_n)
       record_go && summary |-> pw_freeze && summaries == 0)
@@ -185,7 +192,7 @@ module bza_commit_seq_chk (
   // The wait covers the freeze settling and the GC queue being collected.
   localparam int SUMMARY_BOUND = BZA_GC_QUEUE_DEPTH + 2;
   wire summary_wait = pw_freeze && journal_open_q && !jw_fatal && jw_idle && summaries == 0 &&
-      !(cs_jw_valid && !summary);
+      !cs_summary_skip && !(cs_jw_valid && !summary);
   int summary_waited;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) summary_waited <= 0;
@@ -256,6 +263,18 @@ module bza_commit_seq_chk (
   assert property (@(posedge clk) disable iff (!rst_n) gc_req_ready |-> started && !rp_busy && !cr_fatal)
   else
     $error("GC request can be taken before the journal started, in replay or after a fatal error");
+
+  // The port is judged on the ring a cycle back, as the intake is.
+  logic [BZA_RING_OFF_W-1:0] used_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) used_q <= '0;
+    else used_q <= used;
+  end
+
+  gc_closed_inside_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gc_req_ready |-> int'(used_q) + BZA_SUMMARY_RESERVE < BZA_RING_BEATS)
+  else $error("GC request can be taken with %0d beats of the ring used", used_q);
 
   gc_closed_when_frozen :
   assert property (@(posedge clk) disable iff (!rst_n) pw_freeze |-> !gc_req_ready)

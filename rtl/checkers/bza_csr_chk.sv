@@ -85,6 +85,21 @@ module bza_csr_chk (
   assert property (@(posedge clk) disable iff (!rst_n) cr_replay_start |=> !cr_replay_start)
   else $error("REPLAY_START longer than one cycle");
 
+  // One journal start per reset
+  logic start_seen;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) start_seen <= 1'b0;
+    else if (cr_init || cr_replay_start) start_seen <= 1'b1;
+  end
+
+  start_once :
+  assert property (@(posedge clk) disable iff (!rst_n) cr_init || cr_replay_start |-> !start_seen)
+  else $error("INIT or REPLAY_START pulsed a second time since reset");
+
+  start_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cr_init && cr_replay_start))
+  else $error("INIT and REPLAY_START pulsed together");
+
   fatal_sticky :
   assert property (@(posedge clk) disable iff (!rst_n) cr_fatal |=> cr_fatal)
   else $error("FATAL cleared before reset");

@@ -26,6 +26,9 @@ module bza_l2p_read_chk (
     rd_ar_rtag,
     ax_rd_r_valid,
     ax_rd_r_rtag,
+    ax_rd_r_last,
+    ax_rd_ar_sent,
+    ax_rd_ar_sent_rtag,
     rd_cpl_valid,
     ca_rd_cpl_ready,
     rd_cpl_tag,
@@ -89,6 +92,9 @@ module bza_l2p_read_chk (
   input logic [BZA_RTAG_W-1:0] rd_ar_rtag;
   input logic ax_rd_r_valid;
   input logic [BZA_RTAG_W-1:0] ax_rd_r_rtag;
+  input logic ax_rd_r_last;
+  input logic ax_rd_ar_sent;
+  input logic [BZA_RTAG_W-1:0] ax_rd_ar_sent_rtag;
   input logic rd_cpl_valid;
   input logic ca_rd_cpl_ready;
   input logic [BZA_HTAG_W-1:0] rd_cpl_tag;
@@ -341,6 +347,40 @@ module bza_l2p_read_chk (
   no_buffer_wait_in_freeze :
   assert property (@(posedge clk) disable iff (!rst_n) pw_freeze |-> (buffer_wait_q & ar_pend & ~ar_ok) == '0)
   else $error("read lock waits for its beat buffer after the freeze");
+
+  // Track host reads whose AR left by the take
+  // The take edge is the one where pw_freeze rises, so a handshake seen in
+  // the cycle before it still counts.
+  logic [BZA_RLOCKS-1:0] sent_by_take;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_by_take <= '0;
+    end else begin
+      if (ax_rd_ar_sent && !pw_freeze) sent_by_take[ax_rd_ar_sent_rtag[BZA_RLOCK_W-1:0]] <= 1'b1;
+      if (rl_rd_rsp_valid && rl_rd_rsp_grant) sent_by_take[rl_rd_rsp_lock] <= 1'b0;
+    end
+  end
+
+  sent_tag_is_lock :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ax_rd_ar_sent |-> ax_rd_ar_sent_rtag < BZA_RTAG_W'(BZA_RLOCKS))
+  else $error("memory port reports a reader AR with tag %0d", ax_rd_ar_sent_rtag);
+
+  wire [BZA_RLOCK_W-1:0] r_lock = ax_rd_r_rtag[BZA_RLOCK_W-1:0];
+  wire host_last_beat = ax_rd_r_valid && ax_rd_r_last && held_host[r_lock];
+
+  only_reads_sent_by_take_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pw_freeze && host_done |-> sent_by_take[r_lock])
+  else $error("host read of lock %0d completes with its AR sent after the take", r_lock);
+
+  reads_sent_by_take_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_last_beat && sent_by_take[r_lock] |-> host_done)
+  else $error("host read of lock %0d with its AR sent by the take not completed", r_lock);
+
+  c_read_dropped_after_take :
+  cover property (@(posedge clk) disable iff (!rst_n) pw_freeze && host_last_beat && !host_done);
 
   ar_issued_at_once :
   assert property (@(posedge clk) disable iff (!rst_n) (|ar_ok) && !rd_ar_valid |=> rd_ar_valid)

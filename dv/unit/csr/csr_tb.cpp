@@ -173,6 +173,7 @@ class Bench {
   uint64_t durable_seq_ = 0;
   int init_pulses_ = 0;
   int replay_pulses_ = 0;
+  bool start_taken_ = false;
   bool prev_rp_done_ = false;
   uint32_t stop_reason_ = 0;
   uint32_t stop_off_ = 0;
@@ -243,6 +244,8 @@ class Bench {
     dut_->ap_idle = 0;
     dut_->jw_idle = 0;
     dut_->cs_reserve_ok = 1;
+    dut_->cs_journal_open = 1;
+    start_taken_ = false;
     dut_->quiesce_done = 0;
     dut_->pw_taken = 0;
     dut_->ap_paused = 0;
@@ -548,6 +551,7 @@ class Bench {
     dut_->ax_wr_outstanding = rng_() % 17;
     dut_->ap_paused = rng_() & 1;
     dut_->pw_taken = rng_() & 1;
+    dut_->cs_journal_open = rng_() & 1;
     dut_->rp_busy = rng_() & 1;
     stop_reason_ = uint32_t(rng_() % 8);
     stop_off_ = uint32_t(rng_() & BZA_RING_OFF_MASK);
@@ -558,7 +562,7 @@ class Bench {
   }
 
   uint32_t expected_status() {
-    uint32_t intake_open = (rw_[BZA_REG_CTRL] & 1) && !fatal_ && !dut_->pw_taken;
+    uint32_t intake_open = (rw_[BZA_REG_CTRL] & 1) && !fatal_ && !dut_->pw_taken && dut_->cs_journal_open;
     return intake_open | (uint32_t(dut_->ap_paused) << 1) | (uint32_t(dut_->pw_taken) << 2) |
            (uint32_t(quiesce_) << 3) | (uint32_t(fatal_) << 4) | (uint32_t(dut_->rp_busy) << 5) |
            (uint32_t(dut_->rp_done) << 6) | (stop_reason_ << 8) | (uint32_t(dut_->in_slots_used) << 16) |
@@ -633,14 +637,20 @@ class Bench {
       uint32_t strb = chance(80) ? 0x3 : 0x1;
       init_pulses_ = 0;
       replay_pulses_ = 0;
-      write(BZA_REG_CTRL, rw_[BZA_REG_CTRL] | bits, strb);
-      for (int k = 0; k < 3; k++) tick();
+
+      // Only the first start after reset is taken, and never both bits together
       bool on = (strb & 2) != 0;
-      if (init_pulses_ != int(on && (bits & BZA_CTRL_INIT_MASK)) ||
-          replay_pulses_ != int(on && (bits & BZA_CTRL_REPLAY_START_MASK)))
-        report_.fail("INIT gave %d pulses, REPLAY_START %d, for bits %03x", init_pulses_, replay_pulses_, bits);
+      bool refused = on && bits != 0 && (start_taken_ || bits == (BZA_CTRL_INIT_MASK | BZA_CTRL_REPLAY_START_MASK));
+      bool taken = on && bits != 0 && !refused;
+      write(BZA_REG_CTRL, rw_[BZA_REG_CTRL] | bits, strb, refused);
+      for (int k = 0; k < 3; k++) tick();
+      if (init_pulses_ != int(taken && (bits & BZA_CTRL_INIT_MASK)) ||
+          replay_pulses_ != int(taken && (bits & BZA_CTRL_REPLAY_START_MASK)))
+        report_.fail("INIT gave %d pulses, REPLAY_START %d, for bits %03x strobe %x with %s start before", init_pulses_,
+                     replay_pulses_, bits, strb, start_taken_ ? "a" : "no");
+      start_taken_ |= taken;
       expect_read(BZA_REG_CTRL, rw_[BZA_REG_CTRL]);
-      if (on && (bits & BZA_CTRL_INIT_MASK)) {
+      if (taken && (bits & BZA_CTRL_INIT_MASK)) {
         applied_seq_ = (uint64_t(rw_[BZA_REG_HEAD_SEQ_HI]) << 32) | rw_[BZA_REG_HEAD_SEQ_LO];
         applied_off_ = rw_[BZA_REG_HEAD_OFF];
       }

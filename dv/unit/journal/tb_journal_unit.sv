@@ -256,6 +256,11 @@ module tb_journal_unit (
   // Every valid and ready the harness cannot see, for the reset checks
   assign idle_outputs_low = !cs_jw_valid && !jw_cs_ready && !jw_cs_info_rd_valid;
 
+  logic summary_skip;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic journal_open;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   bza_commit_seq u_commit_seq (
       .clk(clk),
       .rst_n(rst_n),
@@ -313,6 +318,8 @@ module tb_journal_unit (
       .cs_backlog(cs_backlog),
       .cs_cnt_ring_stall(cs_cnt_ring_stall),
       .cs_reserve_ok(cs_reserve_ok),
+      .cs_journal_open(journal_open),
+      .cs_summary_skip(summary_skip),
       .gc_req_valid(gc_req_valid),
       .gc_req_ready(gc_req_ready),
       .gc_req_tag(gc_req_tag),
@@ -410,6 +417,7 @@ module tb_journal_unit (
       .jw_fatal(jw_fatal),
       .jw_idle(jw_idle),
       .jw_summary_done(jw_summary_done),
+      .cs_summary_skip(summary_skip),
       .jw_cnt_commit(jw_cnt_commit),
       .jw_cnt_rolled_back(jw_cnt_rolled_back),
       .jw_cpl_pending(jw_cpl_pending),

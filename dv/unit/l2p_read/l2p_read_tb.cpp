@@ -80,6 +80,7 @@ struct Job {
   int lock = -1;
   int beats_seen = 0;
   int rows_written = 0;
+  bool dropped = false;        // host, AR taken after the take edge
   std::vector<uint32_t> resp;  // per beat, host
 };
 
@@ -296,6 +297,7 @@ class Bench {
     dut_->rl_rd_ready = 0;
     dut_->rl_rd_rsp_valid = 0;
     dut_->ax_rd_ar_ready = 0;
+    dut_->ax_rd_ar_sent = 0;
     dut_->ax_rd_r_valid = 0;
     dut_->ca_rd_cpl_ready = 0;
     dut_->pw_freeze = 0;
@@ -395,6 +397,10 @@ class Bench {
     // Memory port
     ar_ready_ = !mem_hold_ && chance(70);
     dut_->ax_rd_ar_ready = ar_ready_;
+
+    // The port stand-in sends each AR to memory as it takes it
+    dut_->ax_rd_ar_sent = dut_->rd_ar_valid && ar_ready_;
+    dut_->ax_rd_ar_sent_rtag = dut_->rd_ar_rtag;
     dut_->ax_rd_r_valid = 0;
     std::vector<int> due;
     for (size_t i = 0; i < beats_.size(); i++)
@@ -420,7 +426,7 @@ class Bench {
       dut_->ax_rd_r_valid = 1;
       j.resp.push_back(resp);
       j.beats_seen++;
-      if (j.host && b.beat == b.len) {
+      if (j.host && b.beat == b.len && !j.dropped) {
         cpl_expect_.push_back(j);
         bool failed = std::any_of(j.resp.begin(), j.resp.end(), [](uint32_t r) { return r != kOkay; });
         if (failed) {
@@ -577,8 +583,8 @@ class Bench {
           int groups = j.range.last_group() - j.range.first_group() + 1;
           if (j.host != (dut_->rd_rl_class == 0))
             report_.fail("unlock of lock %d has the wrong class", lock);
-          if (j.host && !lock_read_[lock]) {
-            // A host read that had not read at the freeze is ended
+          if (j.host && (!lock_read_[lock] || j.dropped)) {
+            // A host read whose AR was not taken by the take edge is ended
             if (!freeze_seen_) report_.fail("host read tag %u unlocked without reading and no freeze", j.tag);
             open_reads_.erase(j.order);
             ended_.insert(j.tag);
@@ -628,6 +634,10 @@ class Bench {
       } else {
         Job& j = lock_job_[lock];
         lock_read_[lock] = true;
+
+        // The take edge ends the first freeze cycle's predecessor, so an AR
+        // taken while the freeze is driven is after it
+        j.dropped = j.host && freeze_seen_;
         uint64_t addr = base_ + 128ull * j.range.chunk() + 16ull * j.range.first_group();
         int len = j.range.last_group() - j.range.first_group();
         if (dut_->rd_ar_addr != addr || dut_->rd_ar_len != uint32_t(len))
@@ -875,7 +885,8 @@ class Bench {
     expect_idle("lock exhaustion");
   }
 
-  // After the freeze no read is asked for, and granted reads finish
+  // After the freeze no read is asked for, and a granted read whose AR is
+  // held at the port through the take is ended
   void case_freeze_waiting() {
     begin_case("freeze with reads waiting");
     uint32_t chunk = 900 + rng_() % 100;
@@ -892,10 +903,11 @@ class Bench {
     for (int n = 0; n < 20; n++) step();
     mem_hold_ = false;
     blocked_.clear();
-    if (!wait_for([&] { return done(granted); }, 1000)) report_.fail("freeze: granted read did not finish");
+    if (!wait_for([&] { return ended_.count(granted) != 0; }, 1000))
+      report_.fail("freeze: read with its AR held through the take not ended");
     for (int n = 0; n < 500; n++) step();
     if (retry_held() != 3) report_.fail("freeze: model holds %d stepped-aside reads, expected 3", retry_held());
-    for (uint32_t t : {held[0], held[1], late, queued})
+    for (uint32_t t : {held[0], held[1], late, queued, granted})
       if (done(t)) report_.fail("freeze: read %u completed after the freeze", t);
     freeze_ = false;
     reset(2);
