@@ -25,8 +25,13 @@ set_load 4 [all_outputs]
 # Cut the reset
 # The integrator releases rst_n from its own reset synchronizer, and the
 # buffered reset tree from that flop to every flop here is timed at chip level.
-# Before that tree exists the unbuffered net would only hide real paths.
-set_false_path -from [get_ports rst_n]
+# Before that tree exists the unbuffered net would only hide real paths. The
+# read-recovery decoder's check-node lane has no reset and is laid out alone,
+# so the port is looked up quietly.
+set reset_port [get_ports -quiet rst_n]
+if {[llength $reset_port] > 0} {
+  set_false_path -from $reset_port
+}
 
 # Cut the power-fail input
 # power_fail_n comes from a board comparator with no relation to clk. It feeds

@@ -15,8 +15,9 @@ export VERILOG_INCLUDE_DIRS = $(PROJECT_DIR)/rtl/include
 export SDC_FILE = $(PROJECT_DIR)/syn/bza.sdc
 export SYNTH_MEMORY_MAX_BITS = 4096
 
-# Add the register-file macros
-RAM_MACROS = fakeregfile_128x64 fakeregfile_64x64
+# Add the RAM macros
+# The read-recovery block's sense buffer also uses the one-port macro.
+RAM_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeram7_256x256
 export ADDITIONAL_LEFS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(RAM_MACROS),$(LIB_DIR)/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
@@ -64,6 +65,25 @@ export CORE_UTILIZATION = 28
 endif
 ifeq ($(DESIGN_NAME),bza_gc_erase)
 export CORE_UTILIZATION = 25
+endif
+
+# Fit four one-port macros in a column
+# bza_rr_sense has 16 macros of 84 um, which are nearly all of its area. At
+# the default utilization its core is 343 um high, a column holds only three
+# and the sixth column leaves no room for the logic.
+ifeq ($(DESIGN_NAME),bza_rr_sense)
+export CORE_UTILIZATION = 35
+endif
+
+# Leave room for the decoder's lanes between its 53 register files
+# bza_rr_ldpc takes its 64 check-node lanes as blocks, which the macro placer
+# places with their halos between the register-file columns. With every
+# column on the left, the router stopped after four passes with 6,774 DRC
+# violations and unrouted nets, nearly all on M6 over the columns, so the
+# columns face the middle from both sides.
+ifeq ($(DESIGN_NAME),bza_rr_ldpc)
+export CORE_UTILIZATION = 25
+export MACRO_COLUMNS_FACING = 1
 endif
 
 # Stop the router after 20 passes

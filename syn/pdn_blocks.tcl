@@ -10,7 +10,7 @@ source $::env(PLATFORM_DIR)/openRoad/pdn/grid_strategy-M1-M2-M5-M6.tcl
 set block_masters {}
 foreach inst [[ord::get_db_block] getInsts] {
   set master [$inst getMaster]
-  if {[$master isBlock] && ![string match fakeregfile_* [$master getName]]} {
+  if {[$master isBlock] && ![string match fake* [$master getName]]} {
     lappend block_masters [$master getName]
   }
 }

@@ -32,11 +32,26 @@ GC_PNR_UNITS = \
 	bza_gc_select \
 	bza_gc_flash
 
-PNR_UNITS = $(AWC_PNR_UNITS) $(GC_PNR_UNITS)
+# Keep the read-recovery units at full size
+# The largest, bza_rr_sense, synthesizes to about 21,500 cells around its 16
+# one-port macros.
+RR_PNR_UNITS = \
+	bza_rr_ldpc_lane \
+	bza_rr_ldpc \
+	bza_rr_sense \
+	bza_rr_csr \
+	bza_rr_job \
+	bza_rr_load \
+	bza_rr_seq \
+	bza_rr_out \
+	bza_rr_hist
+
+PNR_UNITS = $(AWC_PNR_UNITS) $(GC_PNR_UNITS) $(RR_PNR_UNITS)
 
 # Synthesize each unit from its own block's list
 $(foreach unit,$(AWC_PNR_UNITS),$(eval $(unit)_SYN_LIST = $(SYN_LIST)))
 $(foreach unit,$(GC_PNR_UNITS),$(eval $(unit)_SYN_LIST = $(GC_SYN_LIST)))
+$(foreach unit,$(RR_PNR_UNITS),$(eval $(unit)_SYN_LIST = $(RR_SYN_LIST)))
 
 # Reduce the units past the 40,000-cell limit of one layout
 # The shipped build keeps the full sizes of the top.
@@ -53,3 +68,10 @@ bza_shadow_map_PARAMS = ROWS=256
 # of them in its history. The history is laid out first, as a unit of its
 # own, and bza_apply takes its abstract, timing models and GDS.
 bza_apply_BLOCKS = bza_ap_history
+
+# Place the decoder's lanes in it as blocks
+# bza_rr_ldpc has no size parameter and synthesizes to about 57,000 cells,
+# 42,000 of them in its 64 check-node lanes of about 650 each. The lane is
+# laid out first, as a unit of its own, and bza_rr_ldpc takes its abstract,
+# timing models and GDS for all 64.
+bza_rr_ldpc_BLOCKS = bza_rr_ldpc_lane

@@ -53,8 +53,15 @@ case $block in
     includes=(dv/gc_tb dv/gc_model)
     default_tests="gc_smoke:1 gc_random:1"
     ;;
+  rr)
+    # Name the model's sources, because its self-tests have their own main
+    top=bza_rr_top
+    harness=(dv/rr_tb dv/rr_model/ldpc_ref.cpp dv/rr_model/rr_ref_model.cpp)
+    includes=(dv/rr_tb dv/rr_model)
+    default_tests="rr_smoke:1"
+    ;;
   *)
-    fail "unknown block $block (awc or gc)"
+    fail "unknown block $block (awc, gc or rr)"
     finish
     ;;
 esac
@@ -83,11 +90,15 @@ done
 cells=$(grep -c '^  [A-Za-z_][A-Za-z0-9_]* [^ ]* *($' "$netlist")
 echo "gls: $top netlist $netlist, $cells cells"
 
-# Collect the harness sources
+# Collect the harness sources, every C++ file of a folder or one file
 shopt -s nullglob
 sources=()
-for folder in "${harness[@]}"; do
-  sources+=("$root/$folder"/*.cpp)
+for entry in "${harness[@]}"; do
+  if [ -f "$root/$entry" ]; then
+    sources+=("$root/$entry")
+  else
+    sources+=("$root/$entry"/*.cpp)
+  fi
 done
 shopt -u nullglob
 flags=()

@@ -6,19 +6,21 @@ import sys
 
 CLOCK = "clk"
 RESET = "rst_n"
-IDLE_HIGH = {"power_fail_n"}
 # Match the bare words, because AXI names run the channel into them (axi_awvalid)
 CONTROL_SUFFIXES = ("valid", "ready")
 
 # Name the checked outputs of each top
 # Every output that ends in valid or ready is checked as well. "named" must
 # all be present, and "low" are held low in reset besides those outputs.
+# "idle_high" are the inputs driven high, all others are driven low.
 # The collector runs past the end of its table sweep (about 1,030 cycles), so
-# the readies that rise there are seen too.
+# the readies that rise there are seen too. The read-recovery block sees
+# fl_idle high, so its request input opens after reset.
 BLOCKS = {
     "bza_awc_top": {
         "named": ("quiesce_done", "irq", "pready", "pslverr"),
         "low": ("pready",),
+        "idle_high": ("power_fail_n",),
         "run_cycles": 200,
     },
     "bza_gc_top": {
@@ -26,7 +28,15 @@ BLOCKS = {
                   "fcpl_ready", "remap_req_valid", "remap_rsp_ready", "fence_req", "axi_arvalid",
                   "axi_rready", "irq", "pready", "pslverr"),
         "low": ("pready", "fence_req"),
+        "idle_high": ("power_fail_n",),
         "run_cycles": 1200,
+    },
+    "bza_rr_top": {
+        "named": ("req_ready", "cmd_valid", "rd_ready", "dout_valid", "res_valid", "irq", "pready",
+                  "pslverr"),
+        "low": ("pready",),
+        "idle_high": ("fl_idle",),
+        "run_cycles": 200,
     },
 }
 
@@ -76,7 +86,8 @@ def write_include(top, block, ports, out):
     if inouts:
         fail(f"inout ports are not supported: {' '.join(inouts)}")
     input_names = [name for name, _ in inputs]
-    for name in (CLOCK, RESET, *IDLE_HIGH):
+    idle_high = block["idle_high"]
+    for name in (CLOCK, RESET, *idle_high):
         if name not in input_names:
             fail(f"input {name} is missing")
     controls = [(name, width) for name, width in outputs
@@ -107,7 +118,7 @@ def write_include(top, block, ports, out):
     for name, width in inputs:
         if name in (CLOCK, RESET):
             continue
-        lines.append(f"  {name} = '{1 if name in IDLE_HIGH else 0};")
+        lines.append(f"  {name} = '{1 if name in idle_high else 0};")
     lines.append("endtask")
     lines.append("")
 
