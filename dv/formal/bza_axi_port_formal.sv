@@ -665,9 +665,11 @@ module bza_axi_port_formal (
         assert (u_dut.id_owner[r_stage_id] == r_owner);
         assert (u_dut.id_tag[r_stage_id] == r_tag);
         assert (r_answered == 1'b0 && r_delivery == 2'd0 && r_axi_age == '0);
-        if (r_stage_ahead == '0)
+        if (r_stage_ahead == '0) begin
           assert (r_age + 1'b1 <= ar_stall + CNT_W'(ACCEPT_BOUND));
-          else assert (r_age + 1'b1 <= ar_stall);
+        end else begin
+          assert (r_age + 1'b1 <= ar_stall);
+        end
       end
       if (r_tracking && r_on_axi && !r_answered) begin
         assert (read_open[r_id]);
@@ -741,8 +743,11 @@ module bza_axi_port_formal (
           + OPEN_W'(aw_skid_valid && aw_skid_owner == 2'd2) + rp_queued);
       assert (jw_owed + ap_owed + rp_owed == aw_in_stage + OPEN_W'(u_dut.u_word_fifo.fill));
       if (rp_w_room && rp_w_wait != '0) begin
-        if (u_dut.word_valid) assert (rp_w_wait <= w_stall + CNT_W'(ACCEPT_BOUND));
-        else assert (aw_main_valid && rp_w_wait <= aw_stall + CNT_W'(1));
+        if (u_dut.word_valid) begin
+          assert (rp_w_wait <= w_stall + CNT_W'(ACCEPT_BOUND));
+        end else begin
+          assert (aw_main_valid && rp_w_wait <= aw_stall + CNT_W'(1));
+        end
       end
       assert (wl_in_stage == OPEN_W'(w_main_valid && w_main_last) + OPEN_W'(w_skid_valid && w_skid_last));
       assert (jw_axi_open <= OPEN_W'(BZA_AXI_WR_OUTSTANDING));
@@ -756,9 +761,11 @@ module bza_axi_port_formal (
         assert (w_stage_ahead < wl_in_stage || w_answered);
         assert (w_stage_ahead <= OPEN_W'(1));
         assert (w_axi_age == '0);
-        if (tracked_in_skid)
+        if (tracked_in_skid) begin
           assert (w_age + 1'b1 <= w_stall);
-          else assert (w_age + 1'b1 <= w_stall + CNT_W'(ACCEPT_BOUND));
+        end else begin
+          assert (w_age + 1'b1 <= w_stall + CNT_W'(ACCEPT_BOUND));
+        end
         if (!tracked_in_skid) assert (w_main_valid && w_main_last && w_stage_ahead == '0);
       end
       if (w_tracking && !w_answered) begin

@@ -372,9 +372,11 @@ module bza_gc_erase_formal (
       // Free output and slots against the table port
       assert (u_dut.u_free.state <= 2'd2);
       if (u_dut.u_free.offer_q) assert (u_dut.u_free.state == 2'd2);
-      if (u_dut.u_free.state == 2'd1)
+      if (u_dut.u_free.state == 2'd1) begin
         assert (u_dut.u_free.req_q != u_dut.u_free.wait_q);
-        else assert (!u_dut.u_free.req_q && !u_dut.u_free.wait_q);
+      end else begin
+        assert (!u_dut.u_free.req_q && !u_dut.u_free.wait_q);
+      end
       assert (u_dut.u_free.wait_q == (u_dut.tb_busy && u_dut.tb_owner[3]));
       assert (u_dut.g_slot[0].u_slot.wait_q == (u_dut.tb_busy && u_dut.tb_owner[0]));
       assert (u_dut.g_slot[1].u_slot.wait_q == (u_dut.tb_busy && u_dut.tb_owner[1]));
@@ -392,9 +394,11 @@ module bza_gc_erase_formal (
         logic
         waiting = slot == 0 ? u_dut.g_slot[0].u_slot.wait_q : u_dut.g_slot[1].u_slot.wait_q;
         if (phase == 4'd7 || phase == 4'd8) assert (&u_dut.u_erase_chk.ref_floor);
-        if (phase == 4'd4 || phase == 4'd7 || phase == 4'd9)
+        if (phase == 4'd4 || phase == 4'd7 || phase == 4'd9) begin
           assert (req != waiting);
-          else if (phase != 4'd5) assert (!req && !waiting);
+        end else if (phase != 4'd5) begin
+          assert (!req && !waiting);
+        end
       end
 
       // Slot counts against the checker's own
@@ -464,9 +468,11 @@ module bza_gc_erase_formal (
           assert (!u_dut.u_erase_chk.erase_open);
           assert (u_dut.u_head.req_q != u_dut.u_head.wait_q);
           assert (!u_dut.u_head.fence_q && !u_dut.u_head.erase_q);
-          if (head_state != 3'd7)
+          if (head_state != 3'd7) begin
             assert (u_dut.u_erase_chk.erased);
-            else assert (!u_dut.u_erase_chk.erased && u_dut.u_erase_chk.cond_held);
+          end else begin
+            assert (!u_dut.u_erase_chk.erased && u_dut.u_erase_chk.cond_held);
+          end
         end
       endcase
     end

@@ -409,9 +409,11 @@ module bza_gc_table_formal (
       if (u_dut.s2_update) begin
         assert (u_dut.s2_sb == sb_d2);
         assert (u_dut.s2_new_entry == new_d2);
-        if (u_dut.s2_same_entry)
+        if (u_dut.s2_same_entry) begin
           assert (u_dut.ahead_valid && {u_dut.ahead_row, u_dut.ahead_lane} == sb_d2);
-          else assert (u_dut.s2_old == entry_d2(sb_d2));
+        end else begin
+          assert (u_dut.s2_old == entry_d2(sb_d2));
+        end
       end
       if (u_dut.rd_out_valid && u_dut.rd_out_patch) assert (u_dut.ahead_valid);
       assert (u_dut.s3_update == picked_d3);
