@@ -5,7 +5,7 @@ RTL_LIST := rtl/bza_awc.f
 SYN_LIST := rtl/bza_awc_syn.f
 SDC := syn/bza.sdc
 LINT_WAIVERS := rtl/lint/bza_awc.vlt
-MACRO_MODELS := rtl/syn/fakeregfile_128x64.v rtl/syn/fakeregfile_64x64.v
+MACRO_MODELS := rtl/syn/fakeregfile_128x64.v rtl/syn/fakeregfile_64x64.v rtl/syn/fakeram7_256x256.v
 
 # The collector, built and checked beside the controller
 GC_TOP := bza_gc_top
@@ -13,12 +13,20 @@ GC_RTL_LIST := rtl/bza_gc.f
 GC_SYN_LIST := rtl/bza_gc_syn.f
 GC_LINT_WAIVERS := rtl/lint/bza_gc.vlt
 
+# The read-recovery block, built and checked beside the other two
+RR_TOP := bza_rr_top
+RR_RTL_LIST := rtl/bza_rr.f
+RR_SYN_LIST := rtl/bza_rr_syn.f
+RR_LINT_WAIVERS := rtl/lint/bza_rr.vlt
+
 BUILD := build
 CI_TARGETS ?= lint test elab coverage mutants formal
+CI_ALONGSIDE ?= lint elab formal
 LINT_DIR := $(BUILD)/lint
 ELAB_DIR := $(BUILD)/elab
 SYNTH_DIR := $(BUILD)/synth
 GC_SYNTH_DIR := $(BUILD)/synth_gc
+RR_SYNTH_DIR := $(BUILD)/synth_rr
 PNR_DIR = $(abspath $(BUILD)/pnr)
 
 # List the sources of each build
@@ -28,11 +36,14 @@ SYN_SOURCES = $(call list_sources,$(SYN_LIST))
 CHECKERS = $(wildcard rtl/checkers/*.sv)
 GC_RTL_SOURCES = $(call list_sources,$(GC_RTL_LIST))
 GC_SYN_SOURCES = $(call list_sources,$(GC_SYN_LIST))
+RR_RTL_SOURCES = $(call list_sources,$(RR_RTL_LIST))
+RR_SYN_SOURCES = $(call list_sources,$(RR_SYN_LIST))
 
 # Give each block the checkers of its own modules
 # The register slice is shared, so both builds bind its checker.
 GC_CHECKERS = $(wildcard rtl/checkers/bza_gc_*.sv) rtl/checkers/bza_reg_slice_chk.sv
-AWC_CHECKERS = $(filter-out rtl/checkers/bza_gc_%,$(CHECKERS))
+RR_CHECKERS = $(wildcard rtl/checkers/bza_rr_*.sv) rtl/checkers/bza_reg_slice_chk.sv
+AWC_CHECKERS = $(filter-out rtl/checkers/bza_gc_% rtl/checkers/bza_rr_%,$(CHECKERS))
 FORMAT_SOURCES = $(wildcard rtl/*.v rtl/syn/*.v) $(CHECKERS)
 
 # Point at the ASAP7 slow corner
@@ -44,7 +55,7 @@ CELL_LIBS := $(addprefix $(LIB_DIR)/asap7sc7p5t_, \
 	OA_RVT_SS_nldm_211120.lib.gz \
 	SEQ_RVT_SS_nldm_220123.lib \
 	SIMPLE_RVT_SS_nldm_211120.lib.gz)
-MACROS := fakeregfile_128x64 fakeregfile_64x64
+MACROS := fakeregfile_128x64 fakeregfile_64x64 fakeram7_256x256
 MACRO_LIBS := $(addprefix $(LIB_DIR)/,$(addsuffix .lib,$(MACROS)))
 MACRO_LEFS := $(addprefix $(PLATFORM_DIR)/lef/,$(addsuffix .lef,$(MACROS)))
 TECH_LEF := $(PLATFORM_DIR)/lef/asap7_tech_1x_201209.lef
@@ -62,16 +73,34 @@ include tools/tools.mk
 include syn/units.mk
 
 .PHONY: coverage mutants ci tools-check tool-versions syn-list lint lint-lists lint-format lint-sim lint-syn test elab synth \
-	synth-awc synth-gc \
+	synth-awc synth-gc synth-rr lint-rr elab-rr test-rr-long \
 	model formal pnr pnr-units clean
 
 # Run the per-landing checks
-# Every step runs even after a failure, so one report shows them all.
+# Every step runs even after a failure, so one report shows them all. The
+# steps in CI_ALONGSIDE run beside the others, because they leave cores idle
+# for long stretches, and their output is printed when they end. The proofs
+# then share the cores, so each task gets twice its usual time limit.
 ci:
-	@passed=0; failed=0; \
-	for target in $(CI_TARGETS); do \
+	@mkdir -p $(BUILD)/ci; passed=0; failed=0; \
+	for target in $(filter $(CI_ALONGSIDE),$(CI_TARGETS)); do \
+	  echo "==== make $$target starts alongside the other steps"; \
+	  ( FORMAL_TIME_LIMIT=1800 $(MAKE) --no-print-directory $$target > $(BUILD)/ci/$$target.log 2>&1; \
+	    echo $$? > $(BUILD)/ci/$$target.rc ) & \
+	done; \
+	for target in $(filter-out $(CI_ALONGSIDE),$(CI_TARGETS)); do \
 	  echo "==== make $$target"; \
 	  if $(MAKE) --no-print-directory $$target; then \
+	    echo "==== $$target passed"; passed=$$((passed + 1)); \
+	  else \
+	    echo "==== $$target FAILED"; failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	wait; \
+	for target in $(filter $(CI_ALONGSIDE),$(CI_TARGETS)); do \
+	  echo "==== make $$target"; \
+	  cat $(BUILD)/ci/$$target.log; \
+	  if [ "$$(cat $(BUILD)/ci/$$target.rc 2>/dev/null)" = 0 ]; then \
 	    echo "==== $$target passed"; passed=$$((passed + 1)); \
 	  else \
 	    echo "==== $$target FAILED"; failed=$$((failed + 1)); \
@@ -99,10 +128,10 @@ tool-versions:
 	@echo "verible-verilog-format $$(verible-verilog-format --version | tr "\t\n" "  ")"
 	@$(TOOL_VERSIONS)
 
-# Lint both shipped builds
+# Lint the shipped builds of the three blocks
 lint:
 	@status=0; \
-	for check in lint-lists lint-format lint-sim lint-syn; do \
+	for check in lint-lists lint-format lint-sim lint-syn lint-rr; do \
 	  $(MAKE) --no-print-directory $$check || status=1; \
 	done; \
 	if [ $$status -eq 0 ]; then echo "lint: passed"; else echo "lint: FAILED"; fi; \
@@ -110,7 +139,8 @@ lint:
 
 # Check that each block's two file lists differ only in the RAM wrapper
 check_lists = echo "lint: comparing $(1) and $(2)"; \
-	sed 's|^rtl/syn/bza_ram_1r1w.v$$|rtl/bza_ram_1r1w.v|' $(2) | diff -u $(1) - \
+	sed -e 's|^rtl/syn/bza_ram_1r1w.v$$|rtl/bza_ram_1r1w.v|' -e 's|^rtl/syn/bza_ram_1rw.v$$|rtl/bza_ram_1rw.v|' $(2) \
+	  | diff -u $(1) - \
 	  || { echo "lint: $(2) is out of date, run make syn-list"; exit 1; }; \
 	for file in $(call list_sources,$(1)) $(call list_sources,$(2)); do \
 	  test -f $$file || { echo "lint: listed file $$file is missing"; exit 1; }; \
@@ -124,6 +154,8 @@ lint-lists:
 syn-list:
 	sed 's|^rtl/bza_ram_1r1w.v$$|rtl/syn/bza_ram_1r1w.v|' $(RTL_LIST) > $(SYN_LIST)
 	sed 's|^rtl/bza_ram_1r1w.v$$|rtl/syn/bza_ram_1r1w.v|' $(GC_RTL_LIST) > $(GC_SYN_LIST)
+	sed -e 's|^rtl/bza_ram_1r1w.v$$|rtl/syn/bza_ram_1r1w.v|' -e 's|^rtl/bza_ram_1rw.v$$|rtl/syn/bza_ram_1rw.v|' \
+	  $(RR_RTL_LIST) > $(RR_SYN_LIST)
 
 # Check the formatting
 lint-format:
@@ -163,6 +195,21 @@ lint-syn:
 	@echo "lint: slang on the collector's synthesis build"
 	slang -Wextra -Werror -Irtl/include $(GC_SYN_SOURCES) $(MACRO_MODELS) --top $(GC_TOP)
 
+# Lint the read-recovery block's two builds
+lint-rr:
+	@mkdir -p $(LINT_DIR)
+	@$(call check_lists,$(RR_RTL_LIST),$(RR_SYN_LIST))
+	@echo "lint: Verilator on the read-recovery simulation build with its checkers"
+	verilator --lint-only -Wall --assert --Mdir $(LINT_DIR)/verilator_rr_sim $(RR_LINT_WAIVERS) \
+	  -f $(RR_RTL_LIST) $(RR_CHECKERS) --top-module $(RR_TOP)
+	@echo "lint: slang on the read-recovery simulation build with its checkers"
+	slang -Wextra -Werror -Irtl/include $(RR_RTL_SOURCES) $(RR_CHECKERS) --top $(RR_TOP)
+	@echo "lint: Verilator on the read-recovery synthesis build"
+	verilator --lint-only -Wall --Mdir $(LINT_DIR)/verilator_rr_syn $(RR_LINT_WAIVERS) \
+	  -f $(RR_SYN_LIST) $(MACRO_MODELS) --top-module $(RR_TOP)
+	@echo "lint: slang on the read-recovery synthesis build"
+	slang -Wextra -Werror -Irtl/include $(RR_SYN_SOURCES) $(MACRO_MODELS) --top $(RR_TOP)
+
 # Run the top-level testbench and the unit tests
 # A missing script is a failure, because a check that cannot run has not passed.
 test:
@@ -190,7 +237,8 @@ test:
 	else \
 	  echo "test: dv/tb/run_tests.sh is missing or not executable"; status=1; \
 	fi; \
-	for script in dv/gc_tb/run_tests.sh dv/gc_awc_tb/run.sh dv/gc_model/selftest/run.sh; do \
+	for script in dv/gc_tb/run_tests.sh dv/gc_awc_tb/run.sh dv/sys_tb/run.sh dv/gc_model/selftest/run.sh \
+	  dv/rr_tb/run_tests.sh dv/rr_model/run_selftest.sh; do \
 	  if [ -x $$script ]; then \
 	    echo "test: $$script"; \
 	    JOBS=$(TEST_JOBS) VERILATE="$(VERILATE_COMMAND)" $$script $(BUILD)/$$(dirname $$script | sed -e 's|^dv/||' -e 's|/|_|g') \
@@ -213,6 +261,11 @@ test:
 	if [ -n "$$failed_units" ]; then echo "test: failed units:$$failed_units"; status=1; fi; \
 	exit $$status
 
+# Run the read-recovery correction targets over 2,000 codewords, outside CI
+test-rr-long:
+	TEST_LIST=dv/tests/cases/rr_long.txt TEST_TIMEOUT=3600 JOBS=$(TEST_JOBS) VERILATE="$(VERILATE_COMMAND)" \
+	  dv/rr_tb/run_tests.sh $(BUILD)/rr_long
+
 # Check the elaborated design for latches, loops and bad drivers
 elab:
 	@mkdir -p $(ELAB_DIR)
@@ -227,7 +280,20 @@ elab:
 	echo "elab: collector synthesis build, macros from their models"; \
 	$(call ELAB_CHECK,gc_syn,$(GC_TOP)) $(addprefix $(ELAB_TRUSTED) ,$(MACRO_MODELS)) -f $(GC_SYN_LIST) \
 	  || status=1; \
+	$(MAKE) --no-print-directory elab-rr || status=1; \
 	if [ $$status -eq 0 ]; then echo "elab: passed"; else echo "elab: FAILED"; fi; \
+	exit $$status
+
+# Check the read-recovery block for latches, loops and bad drivers
+elab-rr:
+	@mkdir -p $(ELAB_DIR)
+	@status=0; \
+	echo "elab: read-recovery simulation build"; \
+	$(call ELAB_CHECK,rr_sim,$(RR_TOP)) -f $(RR_RTL_LIST) || status=1; \
+	echo "elab: read-recovery synthesis build, macros from their models"; \
+	$(call ELAB_CHECK,rr_syn,$(RR_TOP)) $(addprefix $(ELAB_TRUSTED) ,$(MACRO_MODELS)) -f $(RR_SYN_LIST) \
+	  || status=1; \
+	if [ $$status -eq 0 ]; then echo "elab: read-recovery passed"; else echo "elab: read-recovery FAILED"; fi; \
 	exit $$status
 
 # Synthesize one block at 425 MHz, slow corner
@@ -250,8 +316,8 @@ $(call SYNTHESIZE,$(3)) > $(3)/synth.log 2>&1 \
 @$(call SYNTH_SUMMARY,$(3))
 endef
 
-# Synthesize both blocks at full size
-synth: synth-awc synth-gc
+# Synthesize the three blocks at full size
+synth: synth-awc synth-gc synth-rr
 
 synth-awc:
 	$(call synthesize_block,$(TOP),$(SYN_SOURCES),$(SYNTH_DIR))
@@ -259,7 +325,10 @@ synth-awc:
 synth-gc:
 	$(call synthesize_block,$(GC_TOP),$(GC_SYN_SOURCES),$(GC_SYNTH_DIR))
 
-# Lay out the units of both blocks and prove each routed netlist equal to its RTL, outside CI
+synth-rr:
+	$(call synthesize_block,$(RR_TOP),$(RR_SYN_SOURCES),$(RR_SYNTH_DIR))
+
+# Lay out the units of the blocks and prove each routed netlist equal to its RTL, outside CI
 # Every unit runs even after another fails, so one table shows them all.
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: set FLOW_HOME to the flow folder of OpenROAD-flow-scripts"; exit 1; }
@@ -334,11 +403,13 @@ model:
 	@test -x dv/protocol/run.sh || { echo "model: dv/protocol/run.sh is missing"; exit 1; }
 	dv/protocol/run.sh $(BUILD)/model
 
-# Measure line and branch coverage of both blocks over their top-level tests
+# Measure line and branch coverage of the three blocks over their top-level tests
 # Coverage needs Verilator's own build, so this target never uses the team
 # simulator. A block fails below 90% of its lines or branches or on a failed
-# test, and the collector also fails on a cover point of its plan that no test
-# reached. Both blocks run even after the first fails. Bzura-AWC's power-cut
+# test, and the collector and Bzura-RR also fail on a cover point of their
+# plans that no test reached. Bzura-RR adds its decoder's unit cases, whose
+# shuffled code makes reads wait on pending columns. Every block runs even
+# after one fails, and the last line gives one verdict. Bzura-AWC's power-cut
 # campaign runs in make test only, because under Verilator's coverage build it
 # would take most of the CI time while adding little coverage to the directed
 # power tests. The collector runs its whole list, cut campaign included, and
@@ -347,6 +418,7 @@ coverage:
 	@status=0; \
 	COVERAGE_MIN=90 TEST_EXCLUDE='^power_cut_campaign$$' dv/tb/coverage.sh $(BUILD)/coverage || status=1; \
 	COVERAGE_MIN=90 JOBS=$(TEST_JOBS) dv/gc_tb/coverage.sh $(BUILD)/coverage_gc || status=1; \
+	COVERAGE_MIN=90 JOBS=$(TEST_JOBS) dv/rr_tb/coverage.sh $(BUILD)/coverage_rr || status=1; \
 	if [ $$status -eq 0 ]; then echo "coverage: passed"; else echo "coverage: FAILED"; fi; \
 	exit $$status
 
@@ -360,19 +432,27 @@ formal:
 	@test -x dv/formal/run.sh || { echo "formal: dv/formal/run.sh is missing"; exit 1; }
 	dv/formal/run.sh $(BUILD)/formal
 
+# Run the four-shard system test with more power cuts, outside CI
+.PHONY: system-long
+system-long:
+	@test -x dv/sys_tb/run.sh || { echo "system-long: dv/sys_tb/run.sh is missing"; exit 1; }
+	JOBS=$(TEST_JOBS) VERILATE="$(VERILATE_COMMAND)" TEST_LIST=dv/tests/cases/sys_long_tests.txt \
+	  dv/sys_tb/run.sh $(BUILD)/sys_tb_long
+
 # Simulate the synthesized netlists, outside CI
 # Each block's netlist runs top-level tests in its harness, then leaves reset
 # from unknown state in the four-state simulator, with the platform's RVT cell
 # models and the register-file models. Every block runs even after another
 # fails, and the last line gives one verdict.
 GLS_DIR := $(BUILD)/gls
-GLS_BLOCKS ?= awc gc
+GLS_BLOCKS ?= awc gc rr
 GLS_CELL_MODELS = $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v) $(PLATFORM_DIR)/verilog/stdcell/empty.v
 GLS_NETLIST_awc = $(SYNTH_DIR)/$(TOP).v
 GLS_NETLIST_gc = $(GC_SYNTH_DIR)/$(GC_TOP).v
+GLS_NETLIST_rr = $(RR_SYNTH_DIR)/$(RR_TOP).v
 
 .PHONY: gls
-gls: $(addprefix synth-,$(filter awc gc,$(GLS_BLOCKS)))
+gls: $(addprefix synth-,$(filter awc gc rr,$(GLS_BLOCKS)))
 	@test -x dv/gls/run.sh || { echo "gls: dv/gls/run.sh is missing"; exit 1; }
 	@test -n "$(strip $(GLS_BLOCKS))" || { echo "gls: GLS_BLOCKS names no block"; exit 1; }
 	@status=0; \

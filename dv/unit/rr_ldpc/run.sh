@@ -11,12 +11,15 @@ passed=0
 failed=0
 
 # Build the decoder with its checker bound, against the code tables in $2
+# The generated model is compiled at -O1, because at the default level its 64
+# lanes take many minutes to compile and the cases run only a few seconds.
 build_model() {
   name=$1
   tables=$2
   echo "rr_ldpc: building the $name model"
   $verilate --cc --exe --build --assert --x-assign unique --x-initial unique \
     -Wno-fatal --public-flat-rw --Mdir "$build/$name" -j "$jobs" \
+    -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1" \
     "$root/rtl/lint/bza_rr.vlt" -I"$tables" -I"$root/rtl/include" \
     -CFLAGS "-O2 -I$tables -I$root/dv/rr_model" \
     "$root/rtl/bza_ram_1r1w.v" "$root/rtl/bza_rr_ldpc_rot.v" "$root/rtl/bza_rr_ldpc_lane.v" \
@@ -54,8 +57,14 @@ mkdir -p "$build/shuffled_tables"
 python3 "$root/dv/code/gen_code.py" --shuffle --seed 6 --out "$build/shuffled_tables" ||
   { echo "rr_ldpc: the shuffled code was not generated"; failed=$((failed + 1)); }
 
-build_model block "$root/dv/rr_model"
-build_model shuffled "$build/shuffled_tables"
+# Build both models side by side
+build_model block "$root/dv/rr_model" > "$build/block.out" 2>&1 &
+block_pid=$!
+build_model shuffled "$build/shuffled_tables" > "$build/shuffled.out" 2>&1 &
+shuffled_pid=$!
+wait $block_pid || failed=$((failed + 1))
+wait $shuffled_pid || failed=$((failed + 1))
+cat "$build/block.out" "$build/shuffled.out"
 
 run_case block "clean words, seed 1" clean 1 20 +verilator+rand+reset+2 +verilator+seed+1
 run_case block "hard reads, seed 2" hard 2 120 +verilator+rand+reset+2 +verilator+seed+2
