@@ -15,7 +15,7 @@ build=$(cd "$1" && pwd)
 shift
 table="$here/mutants.tsv"
 jobs=${JOBS:-$(nproc 2>/dev/null || echo 4)}
-limit=${MUTANT_TIMEOUT:-600}
+limit=${MUTANT_TIMEOUT:-900}
 # Build each test with two jobs, since JOBS tests already run side by side
 build_jobs=${MUTANT_BUILD_JOBS:-2}
 
