@@ -1,8 +1,10 @@
-# Bzura-AWC and Bzura-GC
+# Bzura-AWC, Bzura-GC and Bzura-RR
 
-This repository holds two blocks of an enterprise SSD controller's flash
-translation layer. Bzura-AWC is at release 1.0.1. Bzura-GC, the drive's
-garbage collector, is its first companion block, at release 1.0, and is
+This repository holds three blocks of an enterprise SSD controller. Bzura-AWC,
+the flash translation layer's atomic write controller, is at release 1.0.2.
+Bzura-GC, the drive's garbage collector, is its first companion block, at
+release 1.0.1, and Bzura-RR, the NAND read-retry and soft-decoding path with
+its LDPC decoder, is the second, at release 1.0. Each companion block is
 described in its own section below. The release notes are near the end.
 
 Bzura-AWC is a power-fail-safe atomic write controller for one LBA shard of an
@@ -22,6 +24,7 @@ The RTL is Verilog-2005 under `rtl/`, the testbenches are C++ harnesses under
 | `doc/design_review.rst` | Bzura-AWC's review findings with their fixes and covering tests |
 | `doc/verification.rst` | Bzura-AWC's testbench, cover points and the other checks |
 | `doc/gc_interface.rst`, `doc/gc_microarchitecture.rst`, `doc/gc_design_review.rst`, `doc/gc_verification.rst` | the same for Bzura-GC |
+| `doc/rr_interface.rst`, `doc/rr_microarchitecture.rst`, `doc/rr_design_review.rst`, `doc/rr_verification.rst` | the same for Bzura-RR |
 | `tools/README.rst` | which tool runs each step, and their versions |
 
 ## Block diagram
@@ -73,23 +76,27 @@ The RTL is Verilog-2005 under `rtl/`, the testbenches are C++ harnesses under
 
 ```
 make ci          # lint, test, elab, coverage, mutants and formal, as CI runs them
-make lint        # Verilator -Wall and slang on both builds of both blocks, format check
-make test        # unit tests and the top-level suites of both blocks under the simulator
-make elab        # synthesis lint of both blocks: no latch, loop, undriven or multiply driven net
-make coverage    # line and branch coverage of both blocks under Verilator, 90% minimum,
-                 # and the collector's cover points
-make synth       # full-size synthesis of both blocks at the ASAP7 slow corner, 425 MHz
-                 # (make synth-awc or make synth-gc for one block)
+make lint        # Verilator -Wall and slang on both builds of the three blocks, format check
+make test        # unit tests, the top-level suites of the three blocks and the system test
+                 # under the simulator
+make elab        # synthesis lint of the three blocks: no latch, loop, undriven or multiply driven net
+make coverage    # line and branch coverage of the three blocks under Verilator, 90% minimum,
+                 # and the cover points of the collector and Bzura-RR
+make synth       # full-size synthesis of the three blocks at the ASAP7 slow corner, 425 MHz
+                 # (make synth-awc, synth-gc or synth-rr for one block)
 make model       # Murphi protocol models (outside CI)
 make formal      # SymbiYosys proofs
 make mutants     # the mutant table against its tests
-make gls         # synthesized netlists of both blocks in the simulator, and reset from unknown state (outside CI)
-make pnr         # layout of every unit of both blocks at both corners, and equivalence of the routed netlists (outside CI)
+make system-long # the four-shard system test with 72 power cuts (outside CI)
+make test-rr-long # Bzura-RR's correction runs over 2,000 codewords each (outside CI)
+make gls         # synthesized netlists of the three blocks in the simulator, and reset from unknown state (outside CI)
+make pnr         # layout of the units of the three blocks at both corners, and equivalence of the routed netlists (outside CI)
 ```
 
-`.ci/run` installs what is missing and runs `make ci`, which took about 36
-minutes on eight cores in its last run from a clean clone. Bzura-AWC's
-power-cut campaign dominates `make test`. The tools used by each step are
+`.ci/run` installs what is missing and runs `make ci`, which took CI_MINUTES
+minutes on eight cores in its last run from a clean clone. Lint, elaboration
+and the proofs run alongside the other steps. Bzura-AWC's power-cut campaign
+and the four-shard system test take most of `make test`. The tools used by each step are
 listed in `tools/README.rst`.
 
 ## Measured results
@@ -104,12 +111,12 @@ listed in `tools/README.rst`.
 | Read of a clear range while a read is stepped aside | 300 cycles (the specification's bound) | 138 cycles worst | `make test` (`read_step_aside`) |
 | Read of a clear range behind writes waiting for PPAs | 300 cycles (the specification's bound) | 163 cycles worst | `make test` (`read_behind_grant_wait`) |
 | Power-cut campaign | 2,000 cut points, no mismatch | 2,000 cut points, no mismatch | `make test` (`power_cut_campaign`) |
-| Worst setup slack, ideal clocks, ASAP7 slow corner, full size | 0 ps or more at 2,350 ps | +43.3 ps, 229,697 cells (layout estimate: met with 45 ps to spare) | `make synth` (`synth-awc`) |
+| Worst setup slack, ideal clocks, ASAP7 slow corner, full size | 0 ps or more at 2,350 ps | +91.0 ps, 230,975 cells (layout estimate: met with 33 ps to spare) | `make synth` (`synth-awc`) |
 | Layouts with every net routed and no router DRC violation | every unit | 15 of 15 (0 unrouted nets, 0 violations) | `make pnr` |
-| Worst setup slack over the layouts, WC corner | 0 ps or more at 2,350 ps | +141.2 ps (`bza_l2p_read`), total negative slack 0 | `make pnr` |
-| Worst hold slack over the layouts, WC corner | 0 ps or more | +4.1 ps (`bza_intake`), total negative slack 0 | `make pnr` |
-| Worst setup slack over the layouts, BC corner | 0 ps or more at 2,350 ps | +889.9 ps (`bza_journal_wr`), total negative slack 0 | `make pnr` |
-| Worst hold slack over the layouts, BC corner | 0 ps or more | +6.7 ps (`bza_commit_seq`), total negative slack 0 | `make pnr` |
+| Worst setup slack over the layouts, WC corner | 0 ps or more at 2,350 ps | +56.1 ps (`bza_l2p_read`), total negative slack 0 | `make pnr` |
+| Worst hold slack over the layouts, WC corner | 0 ps or more | +15.2 ps (`bza_cpl_arb`), total negative slack 0 | `make pnr` |
+| Worst setup slack over the layouts, BC corner | 0 ps or more at 2,350 ps | +905.3 ps (`bza_apply`), total negative slack 0 | `make pnr` |
+| Worst hold slack over the layouts, BC corner | 0 ps or more | +8.8 ps (`bza_journal_wr`), total negative slack 0 | `make pnr` |
 | Routed netlists proved equal to their RTL | every layout | 15 of 15 | `make pnr` |
 | Synthesized netlist in the top-level harness | one test passes | `smoke` and `random_mix` (seed 101) pass | `make gls` |
 | Control outputs known after reset from unknown state | all | 17 of 17, in all 417 samples | `make gls` |
@@ -122,24 +129,25 @@ latencies of 200 to 2,000 cycles, 100 cycles of DRAM latency and 25% random
 AXI backpressure. The synthesis figure moves by about 150 ps from run to run,
 because the tool re-picks cells for any change of the source text.
 
-The synthesized netlist passes `smoke` and `random_mix` (seed 101) in the
-simulator with the platform's cell models, and it leaves reset from unknown
-state with all 17 valid, ready, `quiesce_done`, `irq`, `pready` and `pslverr`
-outputs known (`make gls`).
+The synthesized netlist of release 1.0.2 passes `smoke` and `random_mix`
+(seed 101) in the simulator with the platform's cell models, and it leaves
+reset from unknown state with all 17 valid, ready, `quiesce_done`, `irq`,
+`pready` and `pslverr` outputs known (`make gls`).
 
 ## Layout
 
-`make pnr` lays out each unit of both blocks on its own, because Bzura-AWC
-synthesizes to about 230,000 cells and Bzura-GC to about 95,000, and one
-layout takes at most 40,000. Every child of each top is synthesized from its
-block's synthesis list, placed and routed under the stock
-OpenROAD-flow-scripts flow from one config (`syn/config.mk`) and one SDC
-(`syn/bza_awc.sdc`), and its routed netlist is then proved equal to its RTL
-at the same size. The RAM macros are the platform's register files, as in
-`make synth`. They are placed in columns by `syn/macro_columns.tcl`, each
-column snapped to the M5 track grid so that no track runs along the macros'
-pin edge, which otherwise left the collector's table and erase control with
-over 2,000 router DRC violations each. The run needs `FLOW_HOME` to point at
+`make pnr` lays out each unit of the three blocks on its own, because
+Bzura-AWC synthesizes to about 230,000 cells, Bzura-GC to about 95,000 and
+Bzura-RR to about 128,000, and one layout takes at most 40,000. Every child
+of each top is synthesized from its block's synthesis list, placed and
+routed under the stock OpenROAD-flow-scripts flow from one config
+(`syn/config.mk`) and one SDC (`syn/bza.sdc`), and its routed netlist is then
+proved equal to its RTL at the same size. The RAM macros are the platform's
+register files and, in Bzura-RR's sense buffer, its one-port 256x256 macro,
+as in `make synth`. They are placed in columns by `syn/macro_columns.tcl`,
+each column snapped to the M5 track grid so that no track runs along the
+macros' pin edge, which otherwise left the collector's table and erase
+control with over 2,000 router DRC violations each. The run needs `FLOW_HOME` to point at
 the flow folder of OpenROAD-flow-scripts and runs outside CI. Its last run
 took 44 minutes on four cores, two layouts at a time, while other work shared
 the machine. `syn/units.mk` lists the units and the reduced sizes, which are
@@ -154,6 +162,14 @@ set by module parameters, so the shipped build keeps its full sizes:
 * Every collector unit is laid out at full size. `bza_gc_table` and
   `bza_gc_erase`, with 16 and 32 register files, get cores of 28% and 25%
   utilization so that their macro columns fit.
+* Every Bzura-RR unit is laid out at full size. The decoder `bza_rr_ldpc`
+  has no size parameter and synthesizes to about 57,000 cells, so it is laid
+  out around its check-node lane `bza_rr_ldpc_lane`, which is laid out first
+  and placed in it 64 times as a block. The decoder's 53 register files
+  stand in columns on both sides of the logic, facing it, because with every
+  column on the left the router stopped with 6,774 violations on M6 over the
+  columns. `bza_rr_sense` gets a core of 35% utilization so that its 16
+  one-port macros, 84 um high, stand four to a column.
 
 A layout passes when every net is routed with no router DRC violation, setup
 and hold slack are not negative at the slow (WC) and fast (BC) corners at
@@ -174,13 +190,13 @@ Bzura-AWC:
 | `bza_apply` (history as a block) | full | 46,512 | 2 + block | 19,917 | 43.2% | +209.4 | +52.9 | +905.3 | +16.8 |
 | `bza_range_lock` | 32 slots | 23,666 | 0 | 3,494 | 43.4% | +822.8 | +74.8 | +999.0 | +34.1 |
 | `bza_prog_tracker` | full | 26,385 | 7 | 5,502 | 44.8% | +563.0 | +58.1 | +906.3 | +19.9 |
-| `bza_journal_wr` | full | 30,015 | 8 | 5,633 | 50.0% | +189.3 | +45.0 | +889.9 | +8.1 |
+| `bza_journal_wr` | full | 29,939 | 8 | 5,629 | 49.9% | +212.8 | +32.4 | +926.4 | +8.8 |
 | `bza_replay` | full | 18,962 | 2 | 3,081 | 44.8% | +469.9 | +19.9 | +1137.3 | +15.0 |
-| `bza_l2p_read` | full | 18,493 | 5 | 3,677 | 46.3% | +141.2 | +50.9 | +1048.3 | +15.3 |
-| `bza_csr` | full | 10,893 | 0 | 1,489 | 46.1% | +498.1 | +25.0 | +1136.6 | +19.0 |
-| `bza_commit_seq` | full | 10,252 | 2 | 1,749 | 51.2% | +145.7 | +38.4 | +929.4 | +6.7 |
-| `bza_axi_port` | full | 5,501 | 0 | 697 | 51.3% | +986.2 | +18.7 | +1082.0 | +20.2 |
-| `bza_intake` | full | 2,092 | 0 | 272 | 46.7% | +726.5 | +4.1 | +989.7 | +19.8 |
+| `bza_l2p_read` | full | 19,261 | 5 | 3,742 | 47.0% | +56.1 | +66.7 | +958.8 | +19.2 |
+| `bza_csr` | full | 10,709 | 0 | 1,491 | 46.2% | +466.3 | +24.4 | +1125.3 | +18.5 |
+| `bza_commit_seq` | full | 10,144 | 2 | 1,731 | 50.6% | +332.2 | +39.7 | +952.2 | +12.6 |
+| `bza_axi_port` | full | 5,456 | 0 | 696 | 50.5% | +987.9 | +17.8 | +1083.0 | +18.4 |
+| `bza_intake` | full | 2,113 | 0 | 273 | 47.0% | +739.8 | +25.8 | +991.7 | +30.0 |
 | `bza_cpl_arb` | full | 1,401 | 0 | 190 | 50.8% | +981.1 | +15.2 | +1081.1 | +26.1 |
 | `bza_rel_arb` | full | 1,165 | 0 | 151 | 54.8% | +1048.3 | +27.3 | +1112.0 | +32.3 |
 | `bza_pwr_ctl` | full | 107 | 0 | 14 | 57.4% | +1354.4 | +57.7 | +1571.4 | +31.4 |
@@ -189,19 +205,46 @@ Bzura-GC:
 
 | Unit | Size | Cells | Macros | Area (um2) | Util. | WC setup | WC hold | BC setup | BC hold |
 |---|---|---|---|---|---|---|---|---|---|
-| `bza_gc_move` | full | 43,555 | 4 | 7,309 | 43.3% | +582.1 | +74.1 | +888.6 | +33.8 |
-| `bza_gc_scan` | full | 26,413 | 0 | 3,868 | 43.9% | +397.1 | +45.6 | +1004.8 | +26.7 |
-| `bza_gc_erase` | full | 24,559 | 32 | 12,019 | 28.6% | +92.9 | +23.1 | +919.2 | +13.7 |
-| `bza_gc_csr` | full | 17,028 | 0 | 2,358 | 47.0% | +576.4 | +35.4 | +1188.2 | +24.2 |
-| `bza_gc_table` | full | 14,286 | 16 | 6,536 | 30.6% | +189.5 | +61.8 | +823.2 | +26.5 |
-| `bza_gc_axi_rd` | full | 1,484 | 0 | 181 | 51.7% | +1036.5 | +9.8 | +1107.0 | +22.9 |
-| `bza_gc_select` | full | 1,079 | 0 | 136 | 48.0% | +1015.6 | +4.5 | +1391.3 | +22.5 |
-| `bza_gc_flash` | full | 833 | 0 | 110 | 50.6% | +882.1 | +18.2 | +1033.8 | +28.5 |
+| `bza_gc_move` | full | 43,691 | 4 | 7,292 | 43.2% | +670.3 | +74.5 | +929.5 | +33.8 |
+| `bza_gc_scan` | full | 26,788 | 0 | 3,928 | 44.2% | +551.0 | +40.6 | +1058.7 | +17.2 |
+| `bza_gc_erase` | full | 24,146 | 32 | 11,999 | 28.5% | +114.9 | +37.6 | +948.9 | +5.7 |
+| `bza_gc_csr` | full | 17,207 | 0 | 2,367 | 47.2% | +673.4 | +38.2 | +1246.2 | +22.8 |
+| `bza_gc_table` (1.0) | full | 14,286 | 16 | 6,536 | 30.6% | +189.5 | +61.8 | +823.2 | +26.5 |
+| `bza_gc_axi_rd` | full | 1,482 | 0 | 180 | 51.7% | +1038.1 | +8.4 | +1106.5 | +22.2 |
+| `bza_gc_select` (1.0) | full | 1,079 | 0 | 136 | 48.0% | +1015.6 | +4.5 | +1391.3 | +22.5 |
+| `bza_gc_flash` | full | 832 | 0 | 110 | 50.6% | +877.1 | +18.7 | +1031.1 | +29.0 |
+
+Bzura-RR:
+
+| Unit | Size | Cells | Macros | Area (um2) | Util. | WC setup | WC hold | BC setup | BC hold |
+|---|---|---|---|---|---|---|---|---|---|
+| `bza_rr_ldpc_lane` | full | 773 | 0 | 103 | 47.4% | +920.5 | +16.6 | +1047.2 | +29.2 |
+| `bza_rr_ldpc` (64 lanes as blocks) | full | 54,129 | 53 + 64 blocks | 43,463 | 27.4% | +539.8 | +18.5 | +1198.7 | +3.1 |
+| `bza_rr_sense` | full | 37,036 | 16 | 49,671 | 36.4% | +75.1 | +47.4 | +765.3 | +31.7 |
+| `bza_rr_csr` | full | 19,679 | 0 | 2,787 | 43.8% | +598.4 | +72.0 | +890.6 | +36.0 |
+| `bza_rr_job` | full | 11,413 | 0 | 1,602 | 44.4% | +694.9 | +36.9 | +938.2 | +25.9 |
+| `bza_rr_load` | full | 8,925 | 0 | 1,071 | 46.8% | +1058.3 | +22.4 | +1116.6 | +19.1 |
+| `bza_rr_out` | full | 6,466 | 2 | 1,469 | 44.6% | +933.7 | +19.0 | +1070.9 | +5.2 |
+| `bza_rr_seq` | full | 6,120 | 0 | 845 | 44.1% | +852.1 | +29.1 | +1124.4 | +22.8 |
+| `bza_rr_hist` | full | 5,583 | 0 | 897 | 43.4% | +533.8 | +75.5 | +860.1 | +44.6 |
 
 Cells are the placed standard cells without fill and tap cells, repair
 buffers included, which is why `bza_apply` and `bza_gc_move` pass 40,000
-after syntheses of 32,521 and 38,770 cells. Area includes the macros and, for
-`bza_apply`, the history block. All figures are from one run of `make pnr`.
+after syntheses of 32,521 and 38,843 cells, and `bza_rr_ldpc` after one of
+19,270 cells, about 31,000 of its placed cells being repair buffers and
+inverters on the long wires between its register files and lanes. Area
+includes the macros and, for `bza_apply` and `bza_rr_ldpc`, the blocks.
+Bzura-RR's nine layouts come from one run of `make pnr` with `PNR_UNITS`
+naming them, two at a time on four cores, which took 28 minutes while other
+work shared the machine. The collector's six units whose RTL changed
+in release 1.0.1 were laid out again on that RTL (`make pnr` with
+`PNR_UNITS` naming them, one at a time on two cores, 18 minutes), with every
+net routed, no router DRC violation, no negative slack and every routed
+netlist proved equivalent. Bzura-AWC's six units whose RTL changed in release
+1.0.2 (`bza_l2p_read`, `bza_commit_seq`, `bza_journal_wr`, `bza_axi_port`,
+`bza_intake` and `bza_csr`) were laid out again on that RTL in the same way,
+two at a time on three cores each, in 14 minutes. The rows marked 1.0 and the
+other rows of Bzura-AWC are from the last full run of `make pnr`.
 
 ## Bzura-GC
 
@@ -252,6 +295,7 @@ through `sw/bza_gc_regs.h`.
 | APB4 registers, counters, error log, table access with HOLD, interrupt, power-fail synchronizer, debounce and freeze, C register header | built, tested |
 | Top-level testbench with its own reference model, shard, allocator, flash and DRAM models, and a power-cut campaign of 500 cut points | built, passing |
 | A test with a real Bzura-AWC as shard 0 (`dv/gc_awc_tb`), with host reads behind writes that wait for PPAs | built, passing |
+| A system test of four Bzura-AWC shards under the collector (`dv/sys_tb`): superblocks reused for host writes and destinations, program, copy and erase failures, power cuts with replay and table rebuild, and a reset of the collector alone | built, passing |
 | Erase-safety protocol model in Murphi (`make model`) | built, passing; its variant without the HEAD_SEQ check fails as it must |
 
 ### Measured results
@@ -262,29 +306,277 @@ through `sw/bza_gc_regs.h`.
 | Release intake during a pass | 1 per 2 cycles | 0.50 per cycle | `make test` (`gc_targets`) |
 | Selection pass over 4,096 superblocks, releases at 1 per 2 cycles | 2,100 cycles | 2,062 cycles | `make test` (`gc_targets`) |
 | Scan of entries whose MU is no longer valid | 1 per 10 cycles | 9.08 cycles per entry | `make test` (`gc_targets`) |
-| Relocation of valid MUs, 2,000-cycle copies, answers within 200 cycles | 1 per 16 cycles | 11.02 cycles per MU | `make test` (`gc_targets_move`) |
+| Relocation of valid MUs, 2,000-cycle copies, answers within 200 cycles | 1 per 16 cycles | 10.98 cycles per MU | `make test` (`gc_targets_move`) |
 | ERASE after the three conditions hold (fence acknowledge) | 64 cycles | 2 cycles | `make test` (`gc_targets`) |
 | Power-cut campaign | 500 cut points, no mismatch | 500 cut points, no mismatch | `make test` (`gc_cut_campaign`) |
 | Top-level tests | all pass | 77 of 77, and 10 of 10 with a real Bzura-AWC as shard 0 | `make test` |
+| System test, four Bzura-AWC shards under the collector | at least 50 power cuts, no mismatch, every run collects | 55 cuts and 11 collector resets in 11 runs, no mismatch; 347 superblocks erased and freed, 284 opened again for host writes or destinations | `make test` (`sys_cuts`, `dv/sys_tb`) |
+| Longer system test | more cuts than `make test`, no mismatch | 72 cuts and 18 collector resets in 6 runs, no mismatch; 356 superblocks erased and freed | `make system-long` |
 | Synthesized netlist in the top-level harness | one test passes | `gc_smoke` and `gc_random` (seed 1) pass | `make gls` |
 | Control outputs known after reset from unknown state | all | 15 of 15, in all 2,417 samples | `make gls` |
-| Line and branch coverage of the collector's RTL | 90% each, every plan cover point reached | 100.0% lines, 99.9% branches, 6 unreachable points excluded with reasons, 9 of 9 cover points | `make coverage` |
-| Mutants killed | 30 rows, at most two waived | 28 of 30 killed, 2 proved equivalent and waived (m56, m60) | `make mutants` |
+| Line and branch coverage of the collector's RTL | 90% each, every plan cover point reached | 100.0% lines, 99.8% branches, 5 unreachable points excluded with reasons, 9 of 9 cover points | `make coverage` |
+| Mutants killed | 30 rows, at most two waived | 29 of 30 killed, 1 proved equivalent and waived (m60) | `make mutants` |
 | Formal proofs at 8 superblocks, 8 in-flight entries, 2 active shards | table counts, erase rule, in-flight entries, freeze, progress | table counts, the erase rule, in-flight entries, the freeze, ERASE within 64 cycles of the fence acknowledge and the head's 59-cycle bound to its count read proved unbounded; 11 tasks | `make formal` |
-| Worst setup slack, ideal clocks, ASAP7 slow corner, full size | 0 ps or more at 2,350 ps | +96.8 ps, total negative slack 0, 95,473 cells (layout estimate: met with 4 ps to spare) | `make synth` (`synth-gc`) |
-| Layouts with every net routed and no router DRC violation | every unit | 8 of 8 at full size (0 unrouted nets, 0 violations) | `make pnr` |
-| Worst setup slack over the layouts, WC corner | 0 ps or more at 2,350 ps | +92.9 ps (`bza_gc_erase`), total negative slack 0 | `make pnr` |
-| Worst hold slack over the layouts, WC corner | 0 ps or more | +4.5 ps (`bza_gc_select`), total negative slack 0 | `make pnr` |
-| Worst setup slack over the layouts, BC corner | 0 ps or more at 2,350 ps | +823.2 ps (`bza_gc_table`), total negative slack 0 | `make pnr` |
-| Worst hold slack over the layouts, BC corner | 0 ps or more | +13.7 ps (`bza_gc_erase`), total negative slack 0 | `make pnr` |
+| Worst setup slack, ideal clocks, ASAP7 slow corner, full size | 0 ps or more at 2,350 ps | +88.9 ps, total negative slack 0, 95,728 cells (layout estimate: met with 42 ps to spare, by the erase control's running maximum) | `make synth` (`synth-gc`) |
+| Layouts with every net routed and no router DRC violation | every unit | 8 of 8 at full size (0 unrouted nets, 0 violations), 6 of them laid out again for 1.0.1 | `make pnr` |
+| Worst setup slack over the layouts, WC corner | 0 ps or more at 2,350 ps | +114.9 ps (`bza_gc_erase`), total negative slack 0 | `make pnr` |
+| Worst hold slack over the layouts, WC corner | 0 ps or more | +4.5 ps (`bza_gc_select`, release 1.0 layout), total negative slack 0 | `make pnr` |
+| Worst setup slack over the layouts, BC corner | 0 ps or more at 2,350 ps | +823.2 ps (`bza_gc_table`, release 1.0 layout), total negative slack 0 | `make pnr` |
+| Worst hold slack over the layouts, BC corner | 0 ps or more | +5.7 ps (`bza_gc_erase`), total negative slack 0 | `make pnr` |
 | Routed netlists proved equal to their RTL | every layout | 8 of 8 | `make pnr` |
-| Protocol models | every configuration passes | 23 of 23 configurations of both blocks' models as expected, in 11 minutes | `make model` |
+| Protocol models | every configuration passes | 23 of 23 configurations of both blocks' models as expected, in 11 minutes (release 1.0) | `make model` |
 
 The measurements use the DRAM model at 100 cycles of latency with 25% random
 backpressure on AR and R. The synthesis figure moves by tens of picoseconds
-from run to run, for the same reason as Bzura-AWC's.
+from run to run, for the same reason as Bzura-AWC's. The rows marked release
+1.0 were not measured again on the RTL of release 1.0.1.
+
+## Bzura-RR
+
+Bzura-RR is the NAND read-retry and soft-decoding path of the same controller.
+When the flash channel's own decoder fails on a codeword, the channel hands
+its address to Bzura-RR, which reads the codeword again at the retry table's
+shifted read levels and decodes each read with a layered offset min-sum LDPC
+decoder. When every hard retry fails, it reads the codeword 3, 5 or 7 times
+around the best level, turns the reads into a 3-bit soft count per bit, maps
+the counts to LLRs and decodes those. The corrected user bits leave on a data
+stream and a result says how the codeword was recovered. Unlike the other two
+blocks, host data pass through it. Its top is `rtl/bza_rr_top.v`, its file
+lists are `rtl/bza_rr.f` and `rtl/bza_rr_syn.f`, and firmware sees it through
+`sw/bza_rr_regs.h`. The code (16 x 144 circulants of 64, rate 8/9, 417
+entries) is the constant table `rtl/include/bza_rr_code.vh`, written with
+`dv/rr_model/rr_code_table.h` by `dv/code/gen_code.py`, which checks every
+rule of the code that the specification states.
+
+```
+   requests                read commands         read data (+ fl_idle)
+      |                         ^                        |
+      v                         |                        v
+ +-------------+  start  +-------------+  sets   +----------------------+
+ | bza_rr_job  |-------->| bza_rr_seq  |<--------| bza_rr_sense         |
+ |  16 jobs,   |<------->|  step walk, |         |  tags, lengths,      |
+ |  parameter  | params  |  best step, |         |  strays, 4 one-port  |
+ |  copies     |         |  soft sets, |         |  count banks         |
+ +-------------+         |  end records|         +----------------------+
+    ^      |             +-------------+                  | rows
+    |      v                |  ^     | decode queue       v
+ +-------------+  update    |  |     +------------>+----------------------+
+ | bza_rr_hist |<-----------+  |                   | bza_rr_load          |
+ |  256 steps  |               | verdicts          |  LLR mapping, one    |
+ +-------------+               |                   |  beat a cycle        |
+                          +----------------------------------------------+
+                          | bza_rr_ldpc: 64 lanes, one circulant a cycle, |
+                          | two posterior banks of even and odd columns,  |
+                          | compressed messages, syndrome, stop rule      |
+                          +----------------------------------------------+
+                                        | decoded banks
+                                        v
+   bza_rr_csr: APB4, tables,   +----------------------+
+   counters, error log, irq    | bza_rr_out           |---> data (64 beats)
+                               |  two-codeword buffer,|---> results
+                               |  corrected bits      |
+                               +----------------------+
+```
+
+| Document | Contents |
+|---|---|
+| `doc/rr_interface.rst` | ports, job flow, decoder arithmetic and stop rule, errors, registers (the specification) |
+| `doc/rr_microarchitecture.rst` | units, their interfaces, pipelines and memories |
+| `doc/rr_design_review.rst` | review findings with their fixes and covering tests |
+| `doc/rr_verification.rst` | testbench, reference model, behavioral models, cover points |
+
+### Features
+
+| Feature | State |
+|---|---|
+| 16 jobs with the parameter copy at the request, free set, round-robin command issue | built, tested |
+| Retry walk: history step first, RETRY_STEPS and RETRY_MAX, best step by syndrome weight, soft sets of 3, 5 or 7 reads at shifted offsets, NO_SOFT and NO_HISTORY_UPDATE | built, tested |
+| Read-level history of 256 entries, firmware read, write and clear | built, tested |
+| Sense buffer: tag and length checks, strays before and after `fl_idle`, drains of overlong bursts, four one-port count banks with read-modify-write and a reserved loader slot | built, tested |
+| Decoder loader: decode queue, hard and soft LLR mapping, one beat a cycle into a free bank | built, tested |
+| Layered offset min-sum decoder: 64 lanes, one circulant a cycle, phase 2 overlapping the next layer's phase 1 with a stall on a pending column, compressed messages, two posterior banks, syndrome during the iteration, stop rule, iteration limits | built, tested, bit exact with the reference decoder |
+| Output: two-codeword buffer, corrected-bit count, data before its result, backpressure | built, tested |
+| APB4 registers, retry and LLR tables with the LLR rule, counters, error log, interrupt, C register header | built, tested |
+| Top-level testbench with a bit-exact reference model, NAND cell, flash sequencer, consumer and firmware models | built, passing |
+
+### Measured results
+
+| Target | Required | Measured | Make target |
+|---|---|---|---|
+| Iteration over the whole code | 480 cycles | 417 cycles | `make test` (`rr_targets`) |
+| Idle decoder cycles between two queued decodes | 64 cycles | 38 cycles, and 36 with soft bursts arriving | `make test` (`rr_targets`, `rr_target_intake`) |
+| Intake of one burst | 1 beat a cycle | 1 beat a cycle, no stall | `make test` (`rr_targets`) |
+| Intake under interleaving while the loader reads | 7 beats in any 16 cycles | 10 beats in the worst 16 cycles, 13.6 on average | `make test` (`rr_target_intake`) |
+| Verdict of a hard read after its last beat, decoder idle, 3 iterations | 200 + 480 x 3 = 1,640 cycles | 1,373 cycles, and 1,374 with soft bursts streaming in | `make test` (`rr_targets`, `rr_target_intake`) |
+| Last data beat and result after the verdict, outputs ready | 100 cycles | 70 cycles | `make test` (`rr_targets`) |
+| Job end within the specification's job bound | 3,951, 13,071 and 27,103 cycles in three settings | 3,131, 11,049 and 23,751 cycles | `make test` (`rr_targets`) |
+| Hard decoding, 1 read, 10 iterations, 0.4% raw bit error rate | at most 1 in 100 uncorrected over 2,000 codewords | 12 of 2,000 (0.6%) at a measured 0.401% | `make test-rr-long` (`rr_rate_hard`) |
+| Soft decoding, 7 reads, 20 iterations, center read at 0.7% | at most 1 in 100 uncorrected over 2,000 codewords | 0 of 2,000 (0.0%) at a measured 0.700% | `make test-rr-long` (`rr_rate_soft`) |
+| Every decode bit exact with the reference model, no miscorrection | all tests | 34 of 34 top-level runs pass with every decode compared with the model (decoded bits, iterations, and the syndrome weight through the best step it selects), no data corruption; the decoder's unit test compares 8 cases decode by decode | `make test` |
+| Worst setup slack, ideal clocks, ASAP7 slow corner, full size | 0 ps or more at 2,350 ps | +74.7 ps, total negative slack 0, about 127,000 cells (layout estimate: met with 3 ps to spare) | `make synth` (`synth-rr`) |
+| Layouts with every net routed and no router DRC violation | every unit | 9 of 9 at full size (0 unrouted nets, 0 violations) | `make pnr` |
+| Worst setup and hold slack over the layouts, WC corner | 0 ps or more at 2,350 ps | setup +75.1 ps (`bza_rr_sense`), hold +16.6 ps (`bza_rr_ldpc_lane`) | `make pnr` |
+| Worst setup and hold slack over the layouts, BC corner | 0 ps or more at 2,350 ps | setup +765.3 ps (`bza_rr_sense`), hold +3.1 ps (`bza_rr_ldpc`) | `make pnr` |
+| Routed netlists proved equal to their RTL | every layout | 9 of 9 | `make pnr` |
+| Synthesized netlist in the top-level harness | one test passes | `rr_smoke` (seed 1) passes in the same 2,814 cycles as the RTL | `make gls` |
+| Control outputs known after reset from unknown state | all | 8 of 8, in all 417 samples | `make gls` |
+| Line and branch coverage of the block's RTL | 90% each, every plan cover point reached | 100.0% lines (1,250 of 1,250), 100.0% branches (1,739 of 1,739), 2 unreachable points excluded with reasons, 14 of 14 cover points | `make coverage` |
+| Mutants killed | 30 rows, at most two waived | 30 of 30 killed (m83 to m112) | `make mutants` |
+| Formal proofs at Z = 4, 4 jobs, 8 beats | the five properties of the verification plan | bank ownership, the decoder's read-after-write rule, reads answered once, buffer writes only into the named job's rows while its read is open, the loader reading only complete sets, one end record per job, and the links of the job bound for the command pick (16 (W + 1) + 3 cycles), the load (2 x 72 + 12 cycles), a drained read's end and a waiting end record proved unbounded; the decode length and the output latency not proved (see the known issues); 11 tasks | `make formal` |
+
+The targets are measured with the flash model's read latency of 2,000 to
+20,000 cycles (200 to 2,000 in the correction runs), random interleaving of
+bursts, and 25% random backpressure on the data and result outputs. The
+correction runs print the raw bit error rate that they actually ran at. The
+synthesis figure moves by tens of picoseconds from run to run.
 
 ## Release notes
+
+### Bzura-RR 1.0
+
+This is the first release of Bzura-RR, version 1.0. It contains the block's
+RTL (`rtl/bza_rr_*.v`, file lists `rtl/bza_rr.f` and `rtl/bza_rr_syn.f`), the
+one-port RAM wrapper `rtl/bza_ram_1rw.v` with its synthesis view, the
+generated code table with its generator `dv/code/gen_code.py`, the bound
+checkers, the register header `sw/bza_rr_regs.h`, the specification,
+microarchitecture, design review and verification plan in `doc/rr_*.rst`, the
+reference model with its bit-exact decoder, the top-level testbench, the unit
+tests of the decoder, the sense buffer with the loader, the job table with the
+sequencer and history, and the registers, the proofs, the 30 mutant rows and
+the layout settings that it shares with the other blocks. Every feature in
+its table is built.
+
+The plan's review found RR-1 to RR-5, which the plan already carried. A
+second review of the specification's own decisions found RR-6 to RR-12, and
+the block keeps the LLR rule (a SOFT_READS or LLR write that would give every
+soft count the same sign is refused), forms no read command while a read
+without its last beat drains, and states the rest in the specification. The
+formal proofs found that end records of jobs that end without a decode could
+wait without bound behind jobs that restart at once, and those records are now
+sent round robin.
+
+For the release these were run on the final RTL: the block's lint,
+elaboration, unit and top-level tests, coverage, formal tasks and mutants in
+`make ci`, `make test-rr-long`, `make synth-rr`, `make pnr` for its nine
+layouts and `make gls` for the block. The figures above come from those runs.
+Its open points are in the known issues.
+
+### Bzura-AWC 1.0.2
+
+This release stops the host from holding `quiesce_done`. A host read waits
+for the beat buffer of its read lock to drain before it reads the L2P table,
+so a host that stopped taking completions kept that read lock, the apply of
+an overlapping durable record and with it `quiesce_done` waiting for as long
+as it stopped. After a taken power failure the L2P reader now ends every host
+read that has not issued its table read. Such a read releases its lock
+without reading and is never completed, as queued and stepped-aside reads
+already were. A read whose table read was issued before the freeze completes
+as before, with all of its beats and the mapping that it read under its
+lock, whenever `cpl_ready` is high. The interface specification gives these
+rules in its Completion output, Ordering and conflicts and Power loss
+sections. The ports, registers and record formats are unchanged.
+
+`power_cpl_stopped` and `power_cpl_return` cover the case with 64 full
+slots, eight reads holding read locks over eight durable records that wait
+to be applied, and `cpl_ready` low from before `power_fail_n` falls.
+`quiesce_done` rose 813 cycles after the fall with `cpl_ready` still low, and
+847 cycles after it with `cpl_ready` back after the freeze. The L2P reader's
+unit test has a new case with the completion output stopped at the freeze,
+and the read lock release proof no longer assumes that the host takes a
+completion beat within 3 cycles. For this change the whole top-level list of
+Bzura-AWC, the L2P reader's unit test, its two mutants (m34 and m39, both
+killed), the read lock release proof and the lint of Bzura-AWC were run.
+
+The Bzura-AWC reference model now takes a PPA back as a GC destination when
+its last use ended in a release, as the specification allows once its
+superblock has been erased. It reported every destination seen before as a
+testbench error, which kept the collector's tests from reusing erased
+superblocks for destinations. The block is unchanged by this, and the
+power-cut tests of Bzura-AWC were run again with the changed model.
+
+The GC port now stays closed until the journal has been started by CTRL.INIT
+or by a finished replay, and while a replay runs or the block is fatal, so a
+remap offered to a shard that is still replaying waits instead of being
+journaled from the reset sequence number. The new `gc_journal_start` test
+offers remaps before INIT, through a replay and as it ends.
+
+A design review of these two changes found seven cases, AWC-R1 to AWC-R7 in
+the design review. A host read now completes after a power failure only if
+its table read had its AR handshake at or before the take edge, which the
+specification defines from `power_fail_n` and DEBOUNCE, and its read lock
+holds overlapping applies until its last table beat. A read whose AR was
+still inside the block at the take reads the table and drops the data. The
+GC port also waits while the ring lacks the summary reserve, and a power
+failure with nothing to summarize writes no summary, so a second power
+failure right after the replay of a full ring quiesces. CTRL.INIT and
+CTRL.REPLAY_START are taken once per reset and never together, and a refused
+write completes with PSLVERR. The intake now waits for the journal to start,
+as the specification already said. The specification defines the journal
+start once, states that a reset abandons unanswered GC requests, and says
+that the quiesce apply of a GC record stays conditional. The new tests are
+`power_read_take`, `power_reserve_again` and `csr_journal_start`, and
+`power_reserve_full` now also offers a GC request after its replay.
+
+The remap case was found by the new four-shard system test (`dv/sys_tb`),
+which enabled the collector while the shards still replayed. Its case
+`sys_cuts 1 +enable_in_replay=1` stays in the list and passes.
+
+For this release the whole top-level list of Bzura-AWC, its test with the
+collector, the system test, `make synth-awc` (+91.0 ps with ideal clocks,
+230,975 cells, met with 33 ps by the layout estimate), `make gls` for the
+block and `make ci` were run on the final RTL, and the six units whose RTL
+changed (`bza_l2p_read`, `bza_commit_seq`, `bza_journal_wr`, `bza_axi_port`,
+`bza_intake` and `bza_csr`) were laid out again (`make pnr` with `PNR_UNITS`
+naming them, two at a time on three cores each, 14 minutes). Every net routed
+with no router DRC violation, no slack is negative at either corner, and every
+routed netlist was proved equal to its RTL. The other nine units' rows are
+from the last full run.
+
+### Bzura-GC 1.0.1
+
+This release makes the collector's reset safer and cleans up its RTL. The
+ports, the record formats and every register but the reset value of
+CTRL.HOLD are unchanged.
+
+* CTRL.HOLD now resets to 1. The release and seal inputs stay not ready after
+  the reset sweep until firmware has mounted the table and cleared HOLD, so
+  no release or seal can reach a superblock that is still ABSENT. Firmware
+  that never wrote HOLD must now clear it, usually in the write that sets
+  CTRL.ENABLE. The specification, `sw/bza_gc_regs.h` (`BZA_GC_CTRL_RESET`),
+  the reference model and the firmware of both testbenches follow.
+* The scanner picks the shard's L2P base in one cycle and adds the LPN in the
+  next, so the LPN to L2P address path has a stage of its own. The scan still
+  takes 9.08 cycles per entry against the target of 10.
+* The erase-wait head no longer handles an ERASE completion after the freeze,
+  which the flash port never passes on. The flash port's and the erase
+  control's checkers now assert that rule, and the erase proof assumes it.
+  Mutant m56, whose line this removed, left the mutant table, and m82 was
+  drawn in its place. m82 stops the scanner's summary reads, and it is killed
+  once the scanner's unit test fails a scan that stalls before its first reads
+  instead of waiting for it without a bound.
+* The freeze gating of a valid that was already shown is one module,
+  `bza_gc_out_stage`, with its own checker, used by the flash port, the memory
+  port and each of the mover's four remap request queues.
+* The SDC that both blocks' layouts and syntheses use is now `syn/bza.sdc`.
+* `dv/gc_tb/run_tests.sh` gives each line of the test list its own log, so
+  two lines with the same test and seed no longer share one.
+
+These were run on the final RTL of this release: the collector's 77
+top-level tests (77 passed), its test with a real Bzura-AWC (10 of 10), the
+unit tests of the scanner, mover, erase control and CSR block, the reference
+model's self-test, the collector's lint and elaboration checks, the nine
+formal tasks of the erase, erase-wait head, mover and freeze setups, the
+twelve mutant rows that moved or are new, the equivalence proof of m60, the
+collector's part of `make coverage` (`dv/gc_tb/coverage.sh`), `make
+synth-gc`, and the layouts of the six collector units whose RTL changed. The
+block synthesizes to 95,728 cells with +88.9 ps of ideal-clock slack and an
+estimated 42 ps to spare after layout, and the scanner's own layout now meets
+the slow corner with +551.0 ps where it had +397.1 ps. Every one of the six layouts routed clean with no
+negative slack, and each routed netlist was proved equivalent. `make gls` for
+the collector was run again on the final RTL (`gc_smoke` and `gc_random`
+pass, 15 of 15 control outputs known after reset from unknown state), and the
+whole `make mutants` and the rest of `make ci` ran in the release's CI run.
+`make model` was not repeated, because no protocol model changed.
 
 ### Bzura-GC 1.0
 
@@ -340,11 +632,13 @@ since been replaced by those measured for 1.0.1.
 | Issue | Reason |
 |---|---|
 | Bzura-AWC: the quiesce bound is not proved through the journal writer and the apply engine | the proof chain closes when replay was running at the take. In the normal mode the commit sequencer's summary offer and the L2P reader's lock release are now proved links, but the journal writer's link (build, write and retire every accepted record) and the apply engine's backlog with its cycles per record are still assumed. At reduced sizes, bounded model checking of the journal writer reached step 50 without a counterexample and k-induction failed at its first step. The apply engine's link has no harness. This was the last attempt. The power tests measure 2,180 cycles worst at full size against 4,096 |
-| Bzura-AWC: `cpl_ready` can hold `quiesce_done` | a host read takes its read lock's beat buffer only after the host has taken the previous read's beats, and the specification sets no bound on `cpl_ready` after the freeze, so a host that stops taking completions holds a read lock, the overlapping apply and `quiesce_done`. The lock-release proof assumes that a beat is taken within 3 cycles |
-| Bzura-AWC: a second power failure right after replay | the summary-offer proof assumes that replay leaves the ring within its normal limit. A second power failure after replay and before firmware moves the head is not covered |
+| Bzura-AWC: a second power failure right after replay | `power_reserve_again` tests it in simulation, but the summary-offer proof still assumes that replay leaves the ring within its normal limit, so the proof does not cover it |
 | Bzura-AWC: `bza_shadow_map` does not route clean at its full 512 rows | best of three macro placements was 1,830 router DRC violations at the register-file pins; it is laid out at 256 rows, where it routes clean |
 | Bzura-GC: proof limits | the erase proof rules out a push into a full free FIFO, so FREE_FIFO_FULL is not proved, and the mover proof assumes that a completion or answer with a tag in use answers that entry's own command, so a stray answer that names a live entry is not covered. The head's bound holds while the table takes each request of the erase control within 2 cycles, which is not proved |
-| Bzura-GC: thin synthesis margin | the layout estimate meets the clock with 4 ps to spare (scanner LPN to L2P address), and the ideal-clock slack moved between +9.8 ps and +96.8 ps over the last runs, so a small change can make it fail |
-| Bzura-GC: limits of the test with a real Bzura-AWC | shards 1 to 3 are idle, collector destinations come only from superblocks not used before in the run, and it has no power cut, no collector reset and no injected AXI or flash failures |
-| Bzura-GC: 12 checker cover properties outside the plan are not reached | `make coverage` lists them (for example four error-log races of the CSR block and a negative count at a finish) but does not require them, and one reachable branch of the erase slot's settle timer is not hit |
-| Bzura-GC: unreachable frozen-completion code in the erase-wait head | the flash port drops ERASE completions after a power failure is taken, so the head's own handling of a frozen completion can never run. The coverage exclusions list it, and mutant m56, which sits in it, is waived as equivalent |
+| Bzura-GC: synthesis margin after two attempts | the request was a layout estimate that meets 425 MHz with real margin, where 1.0 had 4 ps. The scanner's LPN to L2P address path has its own stage since 1.0.1, and the estimate is now met with 42 ps to spare (`make synth-gc`), on the 64-bit compare of a release sequence number with the running maximum in `bza_gc_erase_seq`. A second attempt built that compare as a tree: it left the worst paths, but the estimate stayed at 41 ps on a 32-bit counter increment of the CSR block and a table stage, and an attempt that compared one stage early came out 83.7 ps short with ideal clocks. Neither was kept. The best figure is 42 ps |
+| Bzura-GC: limits of the test with a real Bzura-AWC | the four-shard system test (`dv/sys_tb`) injects no AXI errors and no LOAD_P2L failures, does not cut power during replay and resets no shard alone. The one-shard test (`dv/gc_awc_tb`) still keeps shards 1 to 3 idle and takes collector destinations only from superblocks never used before in its run |
+| Bzura-GC: 12 checker cover properties outside the plan are not reached | `make coverage` lists them (for example four error-log races of the CSR block and a valid taken at an output stage after the freeze) but does not require them, and two reachable branches are not hit, the erase slot's settle timer and the scanner's wait for the flash port to take its LOAD_P2L |
+| Bzura-RR: the job bound is not proved as one chain | the proofs at Z = 4 close the command pick, the load, a drained read's end, the answer of each read and the wait of an end record, but not the decode length (asserted at 480 cycles an iteration plus 64 in every test) or the output latency (measured at 70 cycles against 100). The end-record bound holds while verdicts never come two cycles in a row, which the decode length gives. Two attempts were made |
+| Bzura-RR: thin synthesis margin | the full block meets 2,350 ps with +74.7 ps with ideal clocks, but the layout estimate of the whole block has only 3 ps to spare, on the sense buffer's intake head to its write-back bits (`make synth-rr`). Every unit's own layout meets the slow corner with at least +75.1 ps |
+| Bzura-RR: what the testbench does not check | the order of two jobs' results is not checked, because a job's end is not visible at the ports, no firmware HIST_DATA write lands in the same cycle as a job's update, and stray beats during traffic use read index 7 only. The decoder's forward and the count buffer's forward of the plan do not exist: a read of a pending column waits for its write, and a read-modify-write writes back in the cycle after its read, so the cover points are a stall and two read-modify-writes of one row back to back |
+| Bzura-GC and Bzura-AWC: a collector reset with flash or remap requests outstanding | the system test resets the flash model with the collector. The collector's specification lets completions of commands issued before its reset arrive and be logged, but a new COPY can reuse a flash tag that the old one still has outstanding, and a shard can still hold a remap request whose GC tag the new collector issues again. Neither was seen in 29 collector resets, and neither specification says what firmware must do first |
