@@ -87,6 +87,7 @@ int main(int argc, char** argv) {
   d->cr_intake_en = 1;
   d->cr_fatal = 0;
   d->cs_reserve_ok = 1;
+  d->cs_journal_open = 1;
   d->jw_cpl_pending = 0;
   d->pw_freeze = 0;
   d->pt_job_ready = 1;
