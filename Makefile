@@ -21,7 +21,7 @@ RR_LINT_WAIVERS := rtl/lint/bza_rr.vlt
 
 BUILD := build
 CI_TARGETS ?= lint test elab coverage mutants formal
-CI_ALONGSIDE ?= lint elab formal
+CI_ALONGSIDE ?= lint elab formal mutants
 LINT_DIR := $(BUILD)/lint
 ELAB_DIR := $(BUILD)/elab
 SYNTH_DIR := $(BUILD)/synth
@@ -78,14 +78,16 @@ include syn/units.mk
 
 # Run the per-landing checks
 # Every step runs even after a failure, so one report shows them all. The
-# steps in CI_ALONGSIDE run beside the others, because they leave cores idle
-# for long stretches, and their output is printed when they end. The proofs
-# then share the cores, so each task gets twice its usual time limit.
+# steps in CI_ALONGSIDE run beside the others, because every step leaves cores
+# idle for long stretches at its end, and their output is printed when they
+# end. The proofs and the mutants' tests then share the cores, so each gets
+# twice its usual time limit.
 ci:
 	@mkdir -p $(BUILD)/ci; passed=0; failed=0; \
 	for target in $(filter $(CI_ALONGSIDE),$(CI_TARGETS)); do \
 	  echo "==== make $$target starts alongside the other steps"; \
-	  ( FORMAL_TIME_LIMIT=1800 $(MAKE) --no-print-directory $$target > $(BUILD)/ci/$$target.log 2>&1; \
+	  ( FORMAL_TIME_LIMIT=1800 MUTANT_TIMEOUT=1800 $(MAKE) --no-print-directory $$target \
+	      > $(BUILD)/ci/$$target.log 2>&1; \
 	    echo $$? > $(BUILD)/ci/$$target.rc ) & \
 	done; \
 	for target in $(filter-out $(CI_ALONGSIDE),$(CI_TARGETS)); do \

@@ -93,9 +93,9 @@ make gls         # synthesized netlists of the three blocks in the simulator, an
 make pnr         # layout of the units of the three blocks at both corners, and equivalence of the routed netlists (outside CI)
 ```
 
-`.ci/run` installs what is missing and runs `make ci`, which took CI_MINUTES
-minutes on eight cores in its last run from a clean clone. Lint, elaboration
-and the proofs run alongside the other steps. Bzura-AWC's power-cut campaign
+`.ci/run` installs what is missing and runs `make ci`, which took about 40
+minutes on eight cores in its last run from a clean clone. Lint, elaboration,
+the proofs and the mutants run alongside the tests and coverage. Bzura-AWC's power-cut campaign
 and the four-shard system test take most of `make test`. The tools used by each step are
 listed in `tools/README.rst`.
 
@@ -120,7 +120,7 @@ listed in `tools/README.rst`.
 | Routed netlists proved equal to their RTL | every layout | 15 of 15 | `make pnr` |
 | Synthesized netlist in the top-level harness | one test passes | `smoke` and `random_mix` (seed 101) pass | `make gls` |
 | Control outputs known after reset from unknown state | all | 17 of 17, in all 417 samples | `make gls` |
-| Line and branch coverage of Bzura-AWC's RTL | 90% each | 96.9% lines, 97.1% branches | `make coverage` |
+| Line and branch coverage of Bzura-AWC's RTL | 90% each | 96.9% lines (2,660 of 2,744), 97.2% branches (2,085 of 2,146) | `make coverage` |
 | Mutants killed | every mutant, at most two waived | 47 of 49 killed, 2 proved equivalent and waived (m15, m16) | `make mutants` |
 | Formal proofs at 4 slots and 8 shadow entries | all four properties | window exclusion, read-lock safety and free-list uniqueness proved unbounded; the quiesce bound proved from the power-loss controller's end condition, through replay, the memory port, the apply window, the commit sequencer's summary offer and the L2P reader's lock release, with the journal writer and the apply engine's backlog assumed (see the known issues); 22 tasks | `make formal` |
 
@@ -420,7 +420,7 @@ rule of the code that the specification states.
 | Routed netlists proved equal to their RTL | every layout | 9 of 9 | `make pnr` |
 | Synthesized netlist in the top-level harness | one test passes | `rr_smoke` (seed 1) passes in the same 2,814 cycles as the RTL | `make gls` |
 | Control outputs known after reset from unknown state | all | 8 of 8, in all 417 samples | `make gls` |
-| Line and branch coverage of the block's RTL | 90% each, every plan cover point reached | 100.0% lines (1,250 of 1,250), 100.0% branches (1,739 of 1,739), 2 unreachable points excluded with reasons, 14 of 14 cover points | `make coverage` |
+| Line and branch coverage of the block's RTL | 90% each, every plan cover point reached | 100.0% lines (1,260 of 1,260), 100.0% branches (1,747 of 1,747), 2 exclusions with reasons (12 points), 14 of 14 cover points | `make coverage` |
 | Mutants killed | 30 rows, at most two waived | 30 of 30 killed (m83 to m112) | `make mutants` |
 | Formal proofs at Z = 4, 4 jobs, 8 beats | the five properties of the verification plan | bank ownership, the decoder's read-after-write rule, reads answered once, buffer writes only into the named job's rows while its read is open, the loader reading only complete sets, one end record per job, and the links of the job bound for the command pick (16 (W + 1) + 3 cycles), the load (2 x 72 + 12 cycles), a drained read's end and a waiting end record proved unbounded; the decode length and the output latency not proved (see the known issues); 11 tasks | `make formal` |
 
