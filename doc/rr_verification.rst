@@ -211,6 +211,38 @@ Test                           Case
                                is loaded
 =============================  ==============================================
 
+Unit testbenches
+----------------
+
+Four units also have a testbench of their own under ``dv/unit``, each run by
+its ``run.sh`` with a build folder, in ``make test`` and as the tests of the
+block's mutant rows:
+
+==================  =====================================================
+Folder              What it checks
+==================  =====================================================
+``rr_ldpc``         the decoder alone on hard, soft, failing and mixed
+                    words, resets in mid-decode, stored words that flip a
+                    bit with no unsatisfied check, and a shuffled code
+                    that makes reads wait on pending columns. Every decode
+                    is compared with ``ldpc_ref``
+``rr_sense``        the sense buffer with the loader under random
+                    interleaved hard reads and soft sets in every arrival
+                    order, strays, wrong lengths, failures, drains and
+                    resets, against a model of the counts of its own, and
+                    the intake rates
+``rr_seq``          the job table, sequencer and history with the flash,
+                    set completion, verdicts and frees played around them,
+                    against a model of the walk of its own
+``rr_csr``          the registers against a register model of its own:
+                    reset values, access and refusal rules, strobes, the
+                    LLR rule, counters, the error log and the interrupt
+==================  =====================================================
+
+The models of ``rr_sense``, ``rr_seq`` and ``rr_csr`` were written from the
+specification beside their units. Only the top-level model and the
+reference decoder were written without reading the RTL.
+
 Cover points
 ------------
 
