@@ -93,7 +93,7 @@ make gls         # synthesized netlists of the three blocks in the simulator, an
 make pnr         # layout of the units of the three blocks at both corners, and equivalence of the routed netlists (outside CI)
 ```
 
-`.ci/run` installs what is missing and runs `make ci`, which took about 40
+`.ci/run` installs what is missing and runs `make ci`, which took 47
 minutes on eight cores in its last run from a clean clone. Lint, elaboration,
 the proofs and the mutants run alongside the tests and coverage. Bzura-AWC's power-cut campaign
 and the four-shard system test take most of `make test`. The tools used by each step are
