@@ -18,6 +18,8 @@ jobs=${JOBS:-$(nproc 2>/dev/null || echo 4)}
 limit=${MUTANT_TIMEOUT:-900}
 # Build each test with two jobs, since JOBS tests already run side by side
 build_jobs=${MUTANT_BUILD_JOBS:-2}
+# Keep each copy and its build only when asked, because 109 of them fill a disk
+keep=${MUTANT_KEEP:-0}
 
 # Read the table
 declare -A file line class old new test arguments waiver
@@ -79,6 +81,7 @@ run_baseline() {
     "$build/baseline/$name.log")
   echo "$result" >"$build/baseline/$name.result"
   echo "$name"$'\t'"$(($(date +%s) - began))" >"$build/baseline/$name.seconds"
+  [ "$keep" = 1 ] || rm -rf "$build/baseline/$name"
   echo "mutants: unmutated $name $result ($(($(date +%s) - began)) s)"
 }
 
@@ -108,6 +111,7 @@ run_mutant() {
     esac
   fi
   printf '%s\t%s\t%s\n' "$id" "$result" "$(($(date +%s) - began))" >"$dir/result"
+  [ "$keep" = 1 ] || rm -rf "$dir/tree" "$dir/out"
   echo "mutants: $id $result ($(($(date +%s) - began)) s)${note:+, $note}"
 }
 
@@ -143,6 +147,7 @@ for job in "${order[@]}"; do
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
 done
 wait
+[ "$keep" = 1 ] || rm -rf "$build/baseline/tree"
 cat "$build"/baseline/*.seconds >"$build/seconds.tsv" 2>/dev/null
 
 # Report
