@@ -414,7 +414,10 @@ read returns 0. PSTRB selects the bytes written, and a byte whose strobe is
 low keeps its value (a pulse field in such a byte reads as 0). A refusal is
 judged on the value the register would hold after the byte merge, and a
 refused write changes nothing. ``pready`` is low in the first cycle after
-reset and high otherwise, so every access takes two cycles.
+reset and high otherwise, so every access takes two cycles. A read takes its
+value in the setup cycle of its access (``psel`` high, ``penable`` low), and a
+write takes effect at the end of its access cycle. A change in a read's access
+cycle is seen by the next read.
 
 ===========  ===================  ======  =================================================
 Offset       Name                 Access  Fields (reset value)
@@ -491,8 +494,10 @@ when such a result is taken) and cleared by writing 1, and an event in the
 same cycle as the write of 1 leaves the bit set. ``irq`` is high while any bit
 is set in both IRQ_STATUS and IRQ_ENABLE.
 
-HIST_DATA reads the entry at HIST_ADDR as it stands, so a read right after a
-write of HIST_ADDR sees the new entry. A job's update of an entry is visible
+HIST_DATA reads the entry at HIST_ADDR as it stands in the read's setup
+cycle, so a read right after a write of HIST_ADDR sees the new entry, and a
+read whose access cycle is the cycle after a job's update of the entry still
+sees the old step. A job's update of an entry is visible
 to HIST_DATA no later than the cycle after the job's result is taken.
 CTRL.HIST_CLEAR sets all 256 entries to 0 at the end of its access.
 

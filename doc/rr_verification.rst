@@ -50,7 +50,12 @@ result. From them it predicts, for every job:
   and the reference decoder's bits, iterations and syndrome weight, from
   which it derives the verdict, the best step and the next read;
 * the 64 data beats of a success, the result fields and the history update
-  at the result;
+  at the result. A firmware write or clear of the entry after the job's last
+  beat and before its result may land on either side of the update, so the
+  model then keeps both values until a read of HIST_DATA or a request's first
+  command tells which;
+* the order of results, from the cycles in which the ports bound each job's
+  end (see "Order" below);
 * the error log entries, the counters, STATUS, IRQ_STATUS and every register
   value, with PSLVERR for each access.
 
@@ -58,8 +63,9 @@ A job's index is not known until its first command, so the model binds the
 command to the oldest waiting request of the same address and page type whose
 first read matches. Two requests that no port event can tell apart are
 swapped when their host tags show the other binding. Results are matched by
-host tag, because their order depends on decode timing. The model accepts
-every outcome that the specification leaves free (see "Readings" below).
+host tag, and their order is checked separately (see "Order" below). The
+model accepts every outcome that the specification leaves free (see
+"Readings" below).
 
 Counters, STATUS, IRQ_STATUS and ERRLOG_STATUS are compared only at a quiet
 point, when no job is in use and 12 cycles have passed since the last event.
@@ -92,7 +98,12 @@ Flash sequencer        Takes commands with random backpressure and answers
                        failed reads (one FAIL beat, or several beats ending
                        in FAIL), short and long bursts, bursts that run past
                        72 beats and stop without ``rd_last``, and stray
-                       bursts on read index 7, which no job uses.
+                       bursts. A stray takes any tag with no read outstanding
+                       and no read draining, on a job in use or a free one
+                       (the older tests keep read index 7, which no job
+                       uses). While a stray of a tag is owed, the model holds
+                       ``cmd_ready`` low for a command of that tag, so that
+                       the stray's beats are never taken as the new read's.
                        ``fl_idle`` is high when it holds no command and owes
                        no beat. After a reset of the block it still answers
                        every command taken before it.
@@ -138,6 +149,34 @@ Every test checks these, apart from the model:
 * at the end, every job of the model has ended and every error log entry it
   expects was read.
 
+Order
+-----
+
+The specification orders these streams, and the model checks each of them:
+
+* the beats of one job's data leave in order, beat 0 first, and the 64
+  beats of two jobs never interleave;
+* a corrected job's result leaves after its last data beat;
+* results leave in the order in which their jobs end. A failed read ends its
+  job in the cycle of the beat (or the ``fl_idle``) that answers the last
+  read of the job, and a job without reads ends when its request is taken.
+  A decode ends after the last beat of its input and, for a success, before
+  its first data beat is taken. When a result is taken while another job
+  that surely ended earlier still holds its own, the test fails. Jobs on one
+  codeword are left out, because the specification makes their order free;
+* the commands of one job leave one hard read at a time, after the verdict
+  of the read before, and a soft set in index order;
+* error log entries of different cycles come in the order of their causes,
+  and two jobs' history writes in the order of their results.
+
+The specification leaves free the order of commands of different jobs, the
+order of two jobs that end in the same cycle or read one codeword, the order
+of one cycle's error log entries, and the order in which two jobs' data runs
+leave relative to each other. It does not say that the decoder takes queued
+jobs first come, first served, so a decode's end is bounded only by its
+input and its data as above, and two successes whose data are both still
+held have no order the test can check.
+
 Tests
 -----
 
@@ -165,7 +204,21 @@ Test                           Case
                                two more through the history
 ``rr_strays``                  strays before ``fl_idle`` after a reset, after
                                it (each logged within 8 cycles), and among
-                               traffic
+                               traffic on read index 7
+``rr_strays_traffic``          strays among hard and soft traffic on every
+                               read index, of jobs in use and of free jobs,
+                               each index reached both ways, and long strays
+                               sent as a soft set starts on an index that it
+                               has yet to issue, so that the command waits
+                               behind them
+``rr_history_race``            a HIST_DATA write, a HIST_CLEAR and HIST_DATA
+                               reads one cycle before, in and one cycle after
+                               a job's history update (see below)
+``rr_result_order``            three rounds of 12 jobs ending at random,
+                               successes, failed reads and jobs without
+                               reads, queued behind held outputs, so that
+                               their results must leave in the order of
+                               their ends
 ``rr_wrong_length``            short and long bursts and a failed read in the
                                hard and soft phases, a burst of more than 72
                                beats ending with FAIL, and bursts without
@@ -195,11 +248,9 @@ Test                           Case
                                backpressure everywhere, faults, strays,
                                repeated codewords and register writes; seeds
                                with 50% and 75% backpressure, with resets of
-                               the block under traffic, and at the
-                               specification's read latency
-``rr_cov_ctrl_strobe``,        CTRL written one byte at a time, and soft sets
-``rr_cov_bank_waits``          streamed without gaps while the loader reads
-                               the sets before them (coverage holes)
+                               the block under traffic, at the
+                               specification's read latency, and with strays
+                               on every read index (``+any_index_strays=1``)
 ``rr_targets``,                the performance targets (below)
 ``rr_target_intake``
 ``rr_rate_hard``,              the correction rates, 200 codewords each in
@@ -210,6 +261,28 @@ Test                           Case
                                gaps, each starting while the set before it
                                is loaded
 =============================  ==============================================
+
+History races
+~~~~~~~~~~~~~
+
+A job's history update is not visible at the ports, so ``rr_history_race``
+finds its cycle first. Every run reads one codeword the same way: the entry
+holds step 5, the read at step 5 fails and the read at step 1 succeeds, with
+a fixed read latency and no backpressure, so the update lands at the same
+distance from the last beat in every run. HIST_DATA is read back to back
+after the last beat, in one run at even and in another at odd distances.
+Eight requests of the same die and page type are then taken in consecutive
+cycles around the first read that showed the update. The specification
+times a copy exactly (an update in the cycle of the copy is not seen), so
+the first request whose first read is at step 1 was taken in the cycle after
+the update. The test then places a HIST_DATA write and a HIST_CLEAR one
+cycle before the update and in its cycle, and a write one cycle after it,
+and reads the entry once the result has left. The firmware's value must
+stay unless the write came first. A read takes the entry in its setup
+cycle, so the first read to show the update is the one whose access cycle is
+two cycles after it, and the read one cycle earlier must show the old step.
+A last run checks that the update landed
+at the same distance again.
 
 Unit testbenches
 ----------------
@@ -250,42 +323,51 @@ The harness counts each case below when the port events reach it and prints
 the counts as ``COVER`` lines. ``run_tests.sh`` sums them over the run, and a
 run of the whole list fails when one has no hit.
 
-==========================================  ====================================
-Cover point                                 Case
-==========================================  ====================================
-``history_step_first``                      a job's first read at its history
-                                            step
-``history_copy_during_update``              a request copied between a
-                                            success's decode and its result
-``retry_max_reached``,                      a hard phase ended by RETRY_MAX or
-``retry_steps_used_up``                     by RETRY_STEPS
-``soft_set_of_3``, ``_5``, ``_7``           a soft decode of each set size
-``soft_burst_out_of_order``,                soft bursts answered out of index
-``soft_burst_last_first``                   order, the last read first
-``soft_read_failed_with_others_outstanding``  a failed soft read while others of
-                                            its set are owed
-``hard_iteration_limit``,                   a decode failing at its limit
+==============================================  ====================================
+Cover point                                     Case
+==============================================  ====================================
+``history_step_first``                          a job's first read at its history
+                                                step
+``history_copy_during_update``                  a request copied between a
+                                                success's decode and its result
+``retry_max_reached``,                          a hard phase ended by RETRY_MAX or
+``retry_steps_used_up``                         by RETRY_STEPS
+``soft_set_of_3``, ``_5``, ``_7``               a soft decode of each set size
+``soft_burst_out_of_order``,                    soft bursts answered out of index
+``soft_burst_last_first``                       order, the last read first
+``soft_read_failed_with_others_outstanding``    a failed soft read while others of
+                                                its set are owed
+``hard_iteration_limit``,                       a decode failing at its limit
 ``soft_iteration_limit``
-``all_jobs_in_use``                         16 jobs in use
-``output_held_10000_cycles``                an output held back 10,000 cycles
-``two_jobs_one_codeword``                   two jobs on one address at once
-``stray_before_fl_idle``,                   strays on each side of the first
-``stray_after_fl_idle``                     ``fl_idle``
-``failed_read``,                            each burst fault
+``all_jobs_in_use``                             16 jobs in use
+``output_held_10000_cycles``                    an output held back 10,000 cycles
+``two_jobs_one_codeword``                       two jobs on one address at once
+``stray_before_fl_idle``,                       strays on each side of the first
+``stray_after_fl_idle``                         ``fl_idle``
+``stray_on_job_in_use``,                        a stray after it on a job in use,
+``stray_on_free_job``                           and on a job surely free
+``command_held_behind_stray``                   a command offered while a stray of
+                                                its tag is owed
+``failed_read``,                                each burst fault
 ``failed_read_of_several_beats``,
 ``short_burst``, ``long_burst``,
 ``drain_ended_by_fl_idle``
-``job_without_reads``                       a job that ends without a read
-``no_soft_flag``, ``soft_reads_zero``,      the flags and SOFT_READS = 0 at
-``no_history_update``                       work
-``copied_register_written_during_job``,     register writes while jobs run
+``job_without_reads``                           a job that ends without a read
+``no_soft_flag``, ``soft_reads_zero``,          the flags and SOFT_READS = 0 at
+``no_history_update``                           work
+``copied_register_written_during_job``,         register writes while jobs run
 ``retry_table_written_during_job``
-``reset_with_reads_outstanding``,           the reset cases
+``reset_with_reads_outstanding``,               the reset cases
 ``access_in_first_cycle_after_reset``
-``errlog_overflow``                         a 17th error log entry
-``result_retry_ok`` to                      every result status
+``errlog_overflow``                             a 17th error log entry
+``result_retry_ok`` to                          every result status
 ``result_read_fail``
-==========================================  ====================================
+``result_order_decided``                        a result taken while a job that
+                                                surely ended later holds its own
+``history_write_during_update``                 a firmware write or clear of an
+                                                entry between a success's last
+                                                beat and its result
+==============================================  ====================================
 
 The bound checkers hold a cover property for each case of the next table.
 ``make coverage`` sums their hits over the whole test list and the decoder's
@@ -466,7 +548,11 @@ outcome that the specification allows:
   model keeps both and lets the job's first command decide, which it always
   can, since the two values give different first steps whenever they give
   different walks;
-* two jobs' results and one cycle's error log entries may come in any order;
+* the results of two jobs that end in the same cycle or read one codeword,
+  and one cycle's error log entries, may come in any order;
+* a HIST_DATA write or HIST_CLEAR between a success's last beat and its
+  result may leave either the firmware's value or the job's step, until a
+  read of HIST_DATA settles which;
 * the UNCORRECTABLE entry of a job without reads is matched by its host tag
   only, because its job index is not visible.
 
@@ -478,10 +564,8 @@ Not covered
   ``res_iterations`` and the end-of-test CNT_ITERATIONS, and its syndrome
   weight through the best step that it selects. The unit testbench of the
   decoder compares every decode directly.
-* Firmware writes HIST_DATA only when no job of that entry is running, so a
-  firmware write in the same cycle as a job's update is not tested.
-* Stray beats during traffic use read index 7 only, so that a stray can
-  never become the first beat of a command issued while it waits.
-* The order of two jobs' results is not checked, because a job's end (its
-  verdict, or the answer of its last read) is not visible at the ports. Data
-  beats before their own result and whole 64-beat runs are checked.
+* The random tests write HIST_DATA only when no job of that entry is
+  running. The races with a job's update are tested in ``rr_history_race``
+  alone, on one die and page type.
+* A decode's verdict is not visible at the ports, so the order of two
+  results is checked only where the ports bound both ends (see "Order").

@@ -157,6 +157,39 @@ int main() {
   expect("history update not yet seen", false, [&](Script& s) { history_race(s, 1); });
   expect("history step that no entry held", true, [&](Script& s) { history_race(s, 3); });
 
+  // Results leave in the order in which the jobs' failed reads ended them
+  auto two_failures = [](Script& s, bool swapped) {
+    s.model.request_taken(Request{0x30, 0x1000, 1, 0, 0}, ++s.cycle);
+    s.model.request_taken(Request{0x31, 0x2000, 2, 0, 0}, ++s.cycle);
+    s.model.command_taken(hard_command(0, 1, 0x1000), ++s.cycle);
+    s.model.command_taken(hard_command(1, 1, 0x2000), ++s.cycle);
+    s.burst(0, s.word, 1, true);
+    s.burst(1 << 3, s.word, 1, true);
+    s.model.result_taken(Result{(uint16_t)(swapped ? 0x31 : 0x30), kReadFail, 1, 0, 0, 0}, ++s.cycle);
+    s.model.result_taken(Result{(uint16_t)(swapped ? 0x30 : 0x31), kReadFail, 1, 0, 0, 0}, ++s.cycle);
+  };
+  expect("results in end order", false, [&](Script& s) { two_failures(s, false); });
+  expect("results out of end order", true, [&](Script& s) { two_failures(s, true); });
+
+  // A firmware write of HIST_DATA after a success's last beat may land
+  // before or after its update; one before the last beat always loses
+  auto history_write = [](Script& s, bool before_last_beat, uint32_t read_back) {
+    s.model.apb_write(reg::kHistAddr, 12, 0xF, false, ++s.cycle);
+    s.model.request_taken(Request{0x42, 0x1000, 3, 0, 0}, ++s.cycle);
+    s.model.command_taken(hard_command(5, 1), ++s.cycle);
+    if (before_last_beat) s.model.apb_write(reg::kHistData, 9, 0xF, false, ++s.cycle);
+    s.burst(5 << 3, s.word);
+    if (!before_last_beat) s.model.apb_write(reg::kHistData, 9, 0xF, false, ++s.cycle);
+    s.data(0x42, s.word);
+    s.model.result_taken(Result{0x42, kRetryOk, 1, 1, 1, 0}, ++s.cycle);
+    s.cycle += 5;
+    s.model.apb_read(reg::kHistData, read_back, false, ++s.cycle);
+  };
+  expect("firmware write after the update", false, [&](Script& s) { history_write(s, false, 9); });
+  expect("firmware write before the update", false, [&](Script& s) { history_write(s, false, 1); });
+  expect("raced entry holding neither value", true, [&](Script& s) { history_write(s, false, 4); });
+  expect("firmware write before the last beat kept", true, [&](Script& s) { history_write(s, true, 9); });
+
   expect("stray logged", false, [](Script& s) {
     s.model.beat_taken(0x33, Beat(), true, false, ++s.cycle);
     s.model.errlog_popped(ErrlogEntry{kErrStray, 0x33}, s.cycle + 10);

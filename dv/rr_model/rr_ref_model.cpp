@@ -115,7 +115,9 @@ void RefModel::reset(uint64_t cycle) {
     for (int s = 0; s < kSteps; s++) retry_changes_[p * kSteps + s].assign(1, {cycle, regs_.retry[p][s]});
   history_.fill(0);
   history_cycle_.fill(cycle);
+  history_firmware_cycle_.fill(0);
   for (auto& pending : history_pending_) pending.clear();
+  for (auto& either : history_either_) either.clear();
   unbound_.clear();
   no_read_jobs_.clear();
   for (Job& job : jobs_) job = Job();
@@ -168,9 +170,10 @@ void RefModel::request_taken(const Request& request, uint64_t cycle) {
   int entry = 4 * request.die + request.page;
   pending.hist = history_[entry];
   pending.hist_options.assign(1, history_[entry]);
-  for (int value : history_pending_[entry])
-    if (std::find(pending.hist_options.begin(), pending.hist_options.end(), value) == pending.hist_options.end())
-      pending.hist_options.push_back(value);
+  for (const auto* values : {&history_pending_[entry], &history_either_[entry]})
+    for (int value : *values)
+      if (std::find(pending.hist_options.begin(), pending.hist_options.end(), value) == pending.hist_options.end())
+        pending.hist_options.push_back(value);
   if (pending.hist_options.size() > 1) cover("history_copy_during_update");
   pending.cycle = cycle;
   counters_[0]++;
@@ -336,6 +339,8 @@ void RefModel::beat_taken(uint8_t tag, const Beat& data, bool last, bool status,
       cover("stray_before_fl_idle");
     } else {
       cover("stray_after_fl_idle");
+      if (jobs_[tag >> 3].active) cover("stray_on_job_in_use");
+      if (!jobs_[tag >> 3].active && unbound_.empty() && no_read_jobs_.empty()) cover("stray_on_free_job");
       counters_[9]++;
       if (last) log(kErrStray, tag, cycle);
     }
@@ -465,8 +470,14 @@ void RefModel::answered(int tag, const Read& read, bool ok, uint64_t cycle) {
 }
 
 void RefModel::end_job(Job& job, uint8_t status, uint64_t cycle) {
-  (void)cycle;
   job.phase = kEnded;
+
+  // A failed read or a job without reads ends in the cycle the ports show.
+  // A decode ends after its last beat, and a success before its first data
+  // beat leaves.
+  bool seen = status == kReadFail || job.reads == 0;
+  job.end_first = seen ? cycle : cycle + 1;
+  job.end_last = seen ? cycle : ~0ull;
   job.expected.host_tag = job.start.request.host_tag;
   job.expected.status = status;
   job.expected.reads = (uint8_t)job.reads;
@@ -533,6 +544,7 @@ void RefModel::data_taken(uint16_t host_tag, const Beat& data, bool last, uint64
   }
 
   Job& job = *data_owner_;
+  if (job.data_beats == 0) job.end_last = std::min(job.end_last, cycle);
   int index = job.data_beats++;
   std::vector<Beat> expected = beats_of(job.decoded, index * kBeatBits, 1);
   if (data != expected[0])
@@ -581,6 +593,7 @@ void RefModel::result_taken(const Result& result, uint64_t cycle) {
   }
 
   Job& job = *found[0];
+  check_result_order(job);
   const Result& e = job.expected;
   if (result.status != e.status || result.reads != e.reads || result.step != e.step ||
       result.iterations != e.iterations || result.corrected != e.corrected)
@@ -603,14 +616,8 @@ void RefModel::result_taken(const Result& result, uint64_t cycle) {
   if (corrected && (job.start.request.flags & kFlagNoHistoryUpdate)) cover("no_history_update");
   counters_[2 + e.status]++;
   if (corrected) counters_[8] += e.corrected;
-  if (corrected && !(job.start.request.flags & kFlagNoHistoryUpdate)) {
-    int entry = 4 * job.start.request.die + job.start.request.page;
-    history_[entry] = e.step;
-    history_cycle_[entry] = cycle;
-    auto& pending = history_pending_[entry];
-    auto found = std::find(pending.begin(), pending.end(), (int)e.step);
-    if (found != pending.end()) pending.erase(found);
-  }
+  if (corrected && !(job.start.request.flags & kFlagNoHistoryUpdate))
+    history_update(4 * job.start.request.die + job.start.request.page, job, cycle);
   if (e.status == kUncorrectable) {
     irq_status_ |= reg::kIrqUncorrectable;
     // A job without a read has no job index the model knows
@@ -633,6 +640,45 @@ void RefModel::result_taken(const Result& result, uint64_t cycle) {
         break;
       }
   }
+}
+
+// Results leave in the order in which their jobs end. Two jobs on one
+// codeword run independently and their order is free.
+void RefModel::check_result_order(const Job& job) {
+  auto check = [&](const Job& other) {
+    if (&other == &job || other.start.request.addr == job.start.request.addr) return;
+    if (other.end_last < job.end_first)
+      fail("result of host tag 0x%04x (ended in cycles %llu to %llu) left before that of host tag 0x%04x, which "
+           "ended by cycle %llu",
+           job.start.request.host_tag, (unsigned long long)job.end_first, (unsigned long long)job.end_last,
+           other.start.request.host_tag, (unsigned long long)other.end_last);
+    else if (job.end_last < other.end_first)
+      cover("result_order_decided");
+  };
+  for (const Job& other : jobs_)
+    if (other.active && other.phase == kEnded) check(other);
+  for (const Job& other : no_read_jobs_) check(other);
+}
+
+// A firmware write or clear of the entry after the job's last beat may come
+// before or after its update, which the ports do not show, so the entry may
+// hold either value until a read of HIST_DATA tells
+void RefModel::history_update(int entry, const Job& job, uint64_t cycle) {
+  int step = job.expected.step;
+  auto& pending = history_pending_[entry];
+  auto found = std::find(pending.begin(), pending.end(), step);
+  if (found != pending.end()) pending.erase(found);
+  auto& either = history_either_[entry];
+  if (history_firmware_cycle_[entry] >= job.end_first) {
+    cover("history_write_during_update");
+    if (either.empty()) either.push_back(history_[entry]);
+    if (std::find(either.begin(), either.end(), step) == either.end()) either.push_back(step);
+    if (either.size() == 1) either.clear();
+  } else {
+    history_[entry] = step;
+    either.clear();
+  }
+  history_cycle_[entry] = cycle;
 }
 
 // Error log
@@ -714,6 +760,8 @@ void RefModel::apb_write(uint16_t addr, uint32_t data, uint8_t strobe, bool slve
     if (merged & reg::kCtrlHistClear) {
       history_.fill(0);
       history_cycle_.fill(cycle);
+      history_firmware_cycle_.fill(cycle);
+      for (auto& either : history_either_) either.clear();
     }
   } else if (addr == reg::kRetrySteps) {
     int value = merged & 0x1F;
@@ -743,6 +791,8 @@ void RefModel::apb_write(uint16_t addr, uint32_t data, uint8_t strobe, bool slve
   } else if (addr == reg::kHistData) {
     history_[regs_.hist_addr] = merged & 0xF;
     history_cycle_[regs_.hist_addr] = cycle;
+    history_firmware_cycle_[regs_.hist_addr] = cycle;
+    history_either_[regs_.hist_addr].clear();
   } else if (addr == reg::kIrqStatus) {
     irq_status_ &= ~(data & mask & 0xF);
   } else if (addr == reg::kIrqEnable) {
@@ -792,7 +842,8 @@ uint32_t RefModel::register_read(uint16_t addr, bool* slverr, bool* decided, uin
     case reg::kIter: return (uint32_t)(regs_.hard_iter | regs_.soft_iter << 8);
     case reg::kHistAddr: return (uint32_t)regs_.hist_addr;
     case reg::kHistData:
-      *decided = cycle > history_cycle_[regs_.hist_addr] + 2 && history_pending_[regs_.hist_addr].empty();
+      *decided = cycle > history_cycle_[regs_.hist_addr] + 2 && history_pending_[regs_.hist_addr].empty() &&
+                 history_either_[regs_.hist_addr].empty();
       return (uint32_t)history_[regs_.hist_addr];
     case reg::kIrqStatus: {
       bool optional = false;
@@ -833,6 +884,17 @@ void RefModel::apb_read(uint16_t addr, uint32_t data, bool slverr, uint64_t cycl
     errlog_held_ = errlog_pending();
     if (errlog_.empty()) errlog_uncertain_ = false;
     errlog_overflow_ = data & 0x100;
+  }
+  // A settled read of a raced history entry tells which write came last
+  int entry = regs_.hist_addr;
+  if ((addr & 0xFFC) == reg::kHistData && !slverr && !history_either_[entry].empty() &&
+      cycle > history_cycle_[entry] + 2 && history_pending_[entry].empty()) {
+    auto& either = history_either_[entry];
+    if (std::find(either.begin(), either.end(), (int)data) == either.end())
+      fail("HIST_DATA of entry %d read %u after a firmware write met a job's update, which left %d or %d", entry,
+           data, either[0], either.size() > 1 ? either[1] : either[0]);
+    history_[entry] = (int)data;
+    either.clear();
   }
   bool expected_error = false, decided = true;
   uint32_t expected = register_read(addr, &expected_error, &decided, cycle);

@@ -141,6 +141,8 @@ class RefModel {
 
   const Registers& regs() const { return regs_; }
   int active_jobs() const;
+  bool job_in_use(int slot) const { return jobs_[slot].active; }
+  bool any_job_unplaced() const { return !unbound_.empty() || !no_read_jobs_.empty(); }
   bool fl_seen() const { return fl_seen_; }
   uint64_t drain_started() const;
   bool waiting_for_first_read(uint64_t addr) const;
@@ -184,6 +186,9 @@ class RefModel {
     Result expected;
     Bits decoded;
     int data_beats = 0;
+    // Bounds of the cycle in which the job ended, as the ports show it
+    uint64_t end_first = 0;
+    uint64_t end_last = ~0ull;
   };
 
   // A read the flash owes, by tag
@@ -209,6 +214,8 @@ class RefModel {
   void next_read(Job& job, uint64_t cycle);
   void answered(int slot, const Read& read, bool ok, uint64_t cycle);
   void end_job(Job& job, uint8_t status, uint64_t cycle);
+  void check_result_order(const Job& job);
+  void history_update(int entry, const Job& job, uint64_t cycle);
   void log(uint32_t code, uint32_t detail, uint64_t cycle, bool optional = false, uint32_t mask = 0xFFFFFFFFu);
   bool interchangeable(const Pending& a, const Pending& b) const;
   std::vector<Job*> ended_with_host(uint16_t host_tag);
@@ -220,6 +227,8 @@ class RefModel {
   std::array<int, kHistEntries> history_{};
   std::array<uint64_t, kHistEntries> history_cycle_{};
   std::array<std::vector<int>, kHistEntries> history_pending_;  // updates between verdict and result
+  std::array<std::vector<int>, kHistEntries> history_either_;   // values a raced entry may hold
+  std::array<uint64_t, kHistEntries> history_firmware_cycle_{};
   std::deque<Pending> unbound_;
   std::list<Job> no_read_jobs_;
   std::array<Job, kJobs> jobs_;

@@ -327,6 +327,12 @@ bool Env::tag_busy(uint8_t tag) const {
   return top->cmd_valid && top->cmd_tag == tag;
 }
 
+bool Env::stray_pending(uint8_t tag) const {
+  for (const Burst& burst : bursts_)
+    if (burst.stray && burst.tag == tag) return true;
+  return false;
+}
+
 void Env::flash_cycle() {
   bool owes = !flash_tags_.empty() || !bursts_.empty();
   top->fl_idle = !owes && !knobs.flash.hold_idle_low;
@@ -360,7 +366,7 @@ void Env::flash_cycle() {
     top->rd_status = 0;
   }
 
-  // Inject a stray burst on a read index no job uses
+  // Inject a stray burst on a tag with no read outstanding
   if (knobs.flash.stray > 0 && fl_seen && !in_reset && rng.chance(knobs.flash.stray)) {
     bool pending = false;
     for (const Burst& burst : bursts_) pending = pending || burst.stray;
@@ -371,6 +377,16 @@ void Env::flash_cycle() {
 void Env::inject_stray() {
   Burst burst;
   burst.tag = (uint8_t)(rng.uniform(0, kJobs - 1) << 3 | 7);
+  if (knobs.flash.stray_any_index) {
+    // Pick a job in use about as often as asked, then any read index
+    int job = (int)rng.uniform(0, kJobs - 1);
+    if (rng.chance(knobs.flash.stray_in_use))
+      for (int tries = 0; tries < kJobs && !model.job_in_use(job); tries++) job = (job + 1) % kJobs;
+    burst.tag = (uint8_t)(job << 3 | rng.uniform(0, 7));
+
+    // A tag whose read drains is still owed its end, so it is not a stray
+    if (model.drain_started() != ~0ull) return;
+  }
   if (tag_busy(burst.tag)) return;
   burst.stray = true;
   burst.due = cycle;
@@ -434,6 +450,14 @@ void Env::step(uint64_t cycles) {
     report.cycle = cycle;
     drive();
     top->eval();
+
+    // Hold a command back while a stray of its tag is owed, so that the
+    // stray's beats can never be taken as the new read's
+    if (top->cmd_valid && top->cmd_ready && stray_pending((uint8_t)top->cmd_tag)) {
+      top->cmd_ready = 0;
+      top->eval();
+      if (commands_held_for_strays++ == 0) model.cover("command_held_behind_stray");
+    }
 
     // Sample the transfers of this edge
     bool req_take = top->req_valid && top->req_ready;
@@ -550,6 +574,9 @@ void Env::step(uint64_t cycles) {
     // Beat taken
     if (rd_take) {
       Burst& burst = bursts_.at(offering_);
+      if (burst.stray && fl_seen && model.job_in_use(rd_tag >> 3)) stray_beats_in_use[rd_tag & 7]++;
+      if (burst.stray && fl_seen && !model.job_in_use(rd_tag >> 3) && !model.any_job_unplaced())
+        stray_beats_free[rd_tag & 7]++;
       burst.sent++;
       rd_beats++;
       model.beat_taken(rd_tag, rd_data, rd_last, rd_status, cycle);

@@ -2,6 +2,7 @@
 
 #pragma once
 
+#include <array>
 #include <cstdint>
 #include <deque>
 #include <functional>
@@ -62,6 +63,8 @@ struct FlashKnobs {
   double long_burst = 0;          // chance that a burst runs past 72 beats
   double runaway_burst = 0;       // chance that a burst runs past 72 beats and never sends rd_last
   double stray = 0;               // chance per cycle of a stray burst when no stray is pending
+  bool stray_any_index = false;   // strays on every read index, not only on 7, which no job uses
+  double stray_in_use = 0.5;      // chance that such a stray takes the job index of a job in use
   bool hold_idle_low = false;     // keep fl_idle low
   // Per-command overrides: a fault ('F' failed read, 'S' short burst, 'L'
   // long burst, 'X' long burst ending with FAIL, 'R' long burst without
@@ -210,6 +213,9 @@ class Env {
   std::map<uint8_t, uint64_t> last_beat_cycle;  // by tag, last beat of each answered burst
   std::vector<DecodeRecord> decodes;
   uint64_t rd_stall_cycles = 0;                 // cycles with rd_valid high and rd_ready low
+  std::array<uint64_t, 8> stray_beats_in_use{};  // by read index, stray beats on a job in use
+  std::array<uint64_t, 8> stray_beats_free{};    // and on a free job
+  uint64_t commands_held_for_strays = 0;        // cycles with cmd_ready held low behind a stray
   uint64_t rd_beats = 0;
   std::function<void()> on_cycle;               // called once per cycle after the models
 
@@ -223,6 +229,7 @@ class Env {
   void start_burst(uint8_t tag, uint32_t offsets, uint8_t page, uint64_t addr);
   void inject_stray();
   bool tag_busy(uint8_t tag) const;
+  bool stray_pending(uint8_t tag) const;
 
   std::vector<std::string> plusargs_;
   std::map<uint64_t, Codeword> nand_;

@@ -72,6 +72,10 @@ void test_random(Env& env) {
     env.knobs.flash.runaway_burst = 0.003;
     env.knobs.flash.stray = 0.0002;
   }
+  if (env.plusarg_number("any_index_strays", 0)) {
+    env.knobs.flash.stray_any_index = true;
+    env.knobs.flash.stray = 0.001;
+  }
   for (int die = 0; die < 64; die++)
     for (uint32_t block = 0; block < 4; block++)
       env.set_shift((uint8_t)die, block, step_level((int)rng.uniform(1, 9)) + (double)rng.uniform(0, 2) - 1);
