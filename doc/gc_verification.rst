@@ -130,6 +130,26 @@ Test                              Case
 ``gc_victim_taken_over``          firmware moves a victim out of VICTIM while
                                   it waits for the floors and while it settles
 ``gc_ctrl_strobes``               CTRL writes with and without byte 0
+``gc_flash_port_held``            ``fcmd_ready`` held low behind two COPYs, so
+                                  a LOAD_P2L, a COPY and an ERASE wait at the
+                                  flash port at once
+``gc_remap_held_freeze``          a request held on each of the four remap
+                                  lanes through a power failure, each taken
+                                  after the freeze and nothing after it
+``gc_error_flood``                errors from every source faster than the
+                                  log takes them, seals that log SEAL_STATE
+                                  and COUNT_LIMIT at once, and OVERFLOW
+                                  cleared while errors are lost
+``gc_error_sources``              an error from each of the six log sources
+                                  in one cycle: a failed ERASE and a refused
+                                  table WRITE while the table, the flash
+                                  port, the mover and a scan with failing L2P
+                                  reads log back to back
+``gc_bad_fifo_full``              a RETIRED release waiting at its lane head
+                                  behind a full bad-page FIFO while another
+                                  lane flows
+``gc_recount_behind_victims``     a recount asked for during one victim,
+                                  still waiting when the next victim starts
 ``gc_awc_collect``                the collector with a real Bzura-AWC as shard
                                   0, through the collection of superblocks it
                                   wrote, on six seeds
@@ -228,7 +248,13 @@ Cover property                 Checker               Case that must be reached
 =============================  ====================  ================================
 
 The checkers hold other cover properties as well. The coverage script lists
-those that no test reached, but it does not require them.
+those that no test reached, but it does not require them. All of them are
+reached but ``c_deep_backlog`` of ``bza_gc_csr_chk``, which needs ten errors
+waiting for the log at once. ``gc_error_sources`` keeps four sources
+reporting back to back, so their queues hold eight, and the erase control or
+the CSR block must add three more within a few cycles, because the log takes
+one each cycle. Their errors come from single events (an ERASE_FAIL, a STUCK,
+a refused WRITE), and the test lines up only two of them, which gives nine.
 
 Coverage
 --------
@@ -254,22 +280,29 @@ enable of the free FIFO's RAM, which is tied high.
 Measure                        Required    Last run
 =============================  ==========  =====================================
 Lines of the collector's RTL   90%         100.0% (1,500 of 1,500)
-Branches                       90%         99.8% (1,122 of 1,124)
+Branches                       90%         99.9% (1,123 of 1,124)
 Points excluded                            5, each with its reason
-Cover points reached           9 of 9      9 of 9, fewest hits 4 (``c_stuck``)
-Tests                          all pass    77 of 77
+Cover points reached           9 of 9      9 of 9, fewest hits 7 (``c_stuck``)
+Other cover properties                     75 of 76
+Tests                          all pass    84 of 84
 =============================  ==========  =====================================
 
-The last run, on the RTL of release 1.0.1, took 2 minutes 48 seconds with
-one job, build included.
+The last run, on the RTL of release 1.0.1, took 2 minutes 10 seconds with
+three jobs, build included.
 
-Two branches are left. One is the settle timer of ``bza_gc_erase_slot``
-reaching its last read gap while the slot's previous count read still waits
-for the table. It needs the erase control's table port held for 63 cycles,
-which no test does. The other is the scanner waiting in its LOAD step because
-the flash port gave its turn to the mover or the erase control. It was hit on
-the RTL of release 1.0 and was missed in the last run, because no test
-forces that meeting. You can see a cover point fail by running ``dv/gc_tb/coverage.sh`` with
+One branch is left, in the settle timer of ``bza_gc_erase_slot``. It is
+the last read gap reached while the slot's previous count read still waits
+for the table, so the read would have to wait 64 cycles. The read waits only
+behind the erase control's other table users (the other slot, the erase-wait
+head and the free output), one request at a time, and the table's round robin
+serves each request within a few picks even when its error queue throttles
+it. By that count the read returns within about 60 cycles, which is an
+estimate and not a proof, so the branch is not excluded. It was not reached
+under the throttled table of ``gc_error_flood`` either. The scanner's wait in
+its LOAD step, the other branch left by release 1.0.1, is reached by
+``gc_flash_port_held``.
+
+You can see a cover point fail by running ``dv/gc_tb/coverage.sh`` with
 ``TEST_EXCLUDE='^gc_inflight$'``, which leaves out the only test that fills
 all 256 entries.
 

@@ -853,7 +853,12 @@ void GcModel::outputs(const OutputLevels& levels, const OutputTransfers& taken) 
     if (last.free_valid && !taken.free && !levels.free_valid) report_.fail("free_valid falls before its transfer");
     if (last.remap_req_valid & ~taken.remap_req & ~levels.remap_req_valid)
       report_.fail("remap_req_valid falls before its transfer");
-    if (levels.fcmd_valid && (!last.fcmd_valid || taken.fcmd)) command_rise_cycle_ = now_ + 1;
+    // Count the cycles in which the flash command stream does not accept
+    if (last.fcmd_valid && !taken.fcmd) command_stalls_++;
+    if (levels.fcmd_valid && (!last.fcmd_valid || taken.fcmd)) {
+      command_rise_cycle_ = now_ + 1;
+      command_rise_stalls_ = command_stalls_;
+    }
     if (levels.arvalid && (!last.arvalid || taken.ar)) read_rise_cycle_ = now_ + 1;
   }
   last_outputs_ = levels;
@@ -1574,8 +1579,10 @@ void GcModel::erase_command(uint32_t sb) {
     if (fence_rise_cycle_ <= victim->ready_cycle)
       report_.fail("ERASE of superblock %u under a fence raised at cycle %" PRIu64 ", before its finish at %" PRIu64, sb,
                    fence_rise_cycle_, victim->ready_cycle);
+    // The bound holds while the flash command stream accepts, so stalled cycles do not count
     uint64_t issue = std::max(command_rise_cycle_, fence_ack_cycle_);
-    uint64_t delay = issue - fence_ack_cycle_;
+    uint64_t stalled = command_rise_cycle_ > fence_ack_cycle_ ? command_rise_stalls_ - fence_ack_stalls_ : 0;
+    uint64_t delay = issue - fence_ack_cycle_ - std::min(stalled, issue - fence_ack_cycle_);
     erase_after_ack_max = std::max(erase_after_ack_max, delay);
     if (delay > 64) report_.fail("ERASE of superblock %u raised %" PRIu64 " cycles after the fence acknowledge", sb, delay);
   }
@@ -1644,6 +1651,7 @@ void GcModel::fence_taken() {
   fence_up_ = false;
   fence_acked_ = true;
   fence_ack_cycle_ = now_;
+  fence_ack_stalls_ = command_stalls_;
 }
 
 // LOAD_P2L completion

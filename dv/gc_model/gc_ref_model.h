@@ -354,6 +354,9 @@ class GcModel : public Observer {
   bool fence_acked_ = false;
   uint64_t fence_ack_cycle_ = 0;
   uint64_t command_rise_cycle_ = 0;
+  uint64_t command_stalls_ = 0;
+  uint64_t command_rise_stalls_ = 0;
+  uint64_t fence_ack_stalls_ = 0;
   std::array<uint64_t, kShards> head_at_rise_{};
   bool floors_at_rise_ = false;
   uint64_t read_rise_cycle_ = 0;

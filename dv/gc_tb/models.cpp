@@ -476,12 +476,16 @@ void Models::freeze() {
 
 // Leak the destinations the frozen collector can no longer use
 // A COPY may still start in the first cycles after the take, so the unused
-// grants are given up only once no new request can start.
+// grants are given up only once no new request can start. A remap request
+// already shown stays until its transfer, so its destination is kept.
 void Models::leak_frozen_grants() {
   leak_pending = false;
+  std::set<uint32_t> shown;
+  for (int s = 0; s < kShards; s++)
+    if (env.top->remap_req_valid >> s & 1) shown.insert(env.top->remap_req_dst_ppa[s]);
   for (auto& entry : ppas) {
     uint8_t state = entry.second.state;
-    if (state == kGcGranted || state == kGcCopied) entry.second.state = kLeaked;
+    if (state == kGcGranted || (state == kGcCopied && !shown.count(entry.first))) entry.second.state = kLeaked;
   }
 }
 
@@ -812,8 +816,8 @@ void Models::update() {
         uint64_t index = queued.release.seq - shard.journal.front().seq;
         if (index < shard.journal.size()) shard.journal[index].pending_releases--;
       }
-      if (queued.release.reason == kRetired) bad_expected[s].push_back(queued.release.ppa);
     }
+    if (queued.release.reason == kRetired) bad_expected[s].push_back(queued.release.ppa);
     shard.max_rel_seq = std::max(shard.max_rel_seq, queued.release.seq);
     stats.releases++;
     for (Observer* observer : observers) observer->release_taken(s, queued.release);

@@ -309,12 +309,12 @@ through `sw/bza_gc_regs.h`.
 | Relocation of valid MUs, 2,000-cycle copies, answers within 200 cycles | 1 per 16 cycles | 10.98 cycles per MU | `make test` (`gc_targets_move`) |
 | ERASE after the three conditions hold (fence acknowledge) | 64 cycles | 2 cycles | `make test` (`gc_targets`) |
 | Power-cut campaign | 500 cut points, no mismatch | 500 cut points, no mismatch | `make test` (`gc_cut_campaign`) |
-| Top-level tests | all pass | 77 of 77, and 10 of 10 with a real Bzura-AWC as shard 0 | `make test` |
+| Top-level tests | all pass | 84 of 84, and 10 of 10 with a real Bzura-AWC as shard 0 | `make test` |
 | System test, four Bzura-AWC shards under the collector | at least 50 power cuts, no mismatch, every run collects | 55 cuts and 11 collector resets in 11 runs, no mismatch; 347 superblocks erased and freed, 284 opened again for host writes or destinations | `make test` (`sys_cuts`, `dv/sys_tb`) |
 | Longer system test | more cuts than `make test`, no mismatch | 72 cuts and 18 collector resets in 6 runs, no mismatch; 356 superblocks erased and freed | `make system-long` |
 | Synthesized netlist in the top-level harness | one test passes | `gc_smoke` and `gc_random` (seed 1) pass | `make gls` |
 | Control outputs known after reset from unknown state | all | 15 of 15, in all 2,417 samples | `make gls` |
-| Line and branch coverage of the collector's RTL | 90% each, every plan cover point reached | 100.0% lines, 99.8% branches, 5 unreachable points excluded with reasons, 9 of 9 cover points | `make coverage` |
+| Line and branch coverage of the collector's RTL | 90% each, every plan cover point reached | 100.0% lines, 99.9% branches, 5 unreachable points excluded with reasons, 9 of 9 cover points | `make coverage` |
 | Mutants killed | 30 rows, at most two waived | 29 of 30 killed, 1 proved equivalent and waived (m60) | `make mutants` |
 | Formal proofs at 8 superblocks, 8 in-flight entries, 2 active shards | table counts, erase rule, in-flight entries, freeze, progress | table counts, the erase rule, in-flight entries, the freeze, ERASE within 64 cycles of the fence acknowledge and the head's 59-cycle bound to its count read proved unbounded; 11 tasks | `make formal` |
 | Worst setup slack, ideal clocks, ASAP7 slow corner, full size | 0 ps or more at 2,350 ps | +88.9 ps, total negative slack 0, 95,728 cells (layout estimate: met with 42 ps to spare, by the erase control's running maximum) | `make synth` (`synth-gc`) |
@@ -412,7 +412,7 @@ rule of the code that the specification states.
 | Job end within the specification's job bound | 3,951, 13,071 and 27,103 cycles in three settings | 3,131, 11,049 and 23,751 cycles | `make test` (`rr_targets`) |
 | Hard decoding, 1 read, 10 iterations, 0.4% raw bit error rate | at most 1 in 100 uncorrected over 2,000 codewords | 12 of 2,000 (0.6%) at a measured 0.401% | `make test-rr-long` (`rr_rate_hard`) |
 | Soft decoding, 7 reads, 20 iterations, center read at 0.7% | at most 1 in 100 uncorrected over 2,000 codewords | 0 of 2,000 (0.0%) at a measured 0.700% | `make test-rr-long` (`rr_rate_soft`) |
-| Every decode bit exact with the reference model, no miscorrection | all tests | 34 of 34 top-level runs pass with every decode compared with the model (decoded bits, iterations, and the syndrome weight through the best step it selects), no data corruption; the decoder's unit test compares 8 cases decode by decode | `make test` |
+| Every decode bit exact with the reference model, no miscorrection | all tests | 38 of 38 top-level runs pass (40 of 40 harness cover points) with every decode compared with the model (decoded bits, iterations, and the syndrome weight through the best step it selects), no data corruption; the decoder's unit test compares 8 cases decode by decode | `make test` |
 | Worst setup slack, ideal clocks, ASAP7 slow corner, full size | 0 ps or more at 2,350 ps | +74.7 ps, total negative slack 0, about 127,000 cells (layout estimate: met with 3 ps to spare) | `make synth` (`synth-rr`) |
 | Layouts with every net routed and no router DRC violation | every unit | 9 of 9 at full size (0 unrouted nets, 0 violations) | `make pnr` |
 | Worst setup and hold slack over the layouts, WC corner | 0 ps or more at 2,350 ps | setup +75.1 ps (`bza_rr_sense`), hold +16.6 ps (`bza_rr_ldpc_lane`) | `make pnr` |
@@ -453,7 +453,9 @@ soft count the same sign is refused), forms no read command while a read
 without its last beat drains, and states the rest in the specification. The
 formal proofs found that end records of jobs that end without a decode could
 wait without bound behind jobs that restart at once, and those records are now
-sent round robin.
+sent round robin. The specification states that a register read takes its
+value in the setup cycle of its access, which `rr_history_race` checks against
+a job's history update.
 
 For the release these were run on the final RTL: the block's lint,
 elaboration, unit and top-level tests, coverage, formal tasks and mutants in
@@ -637,8 +639,8 @@ since been replaced by those measured for 1.0.1.
 | Bzura-GC: proof limits | the erase proof rules out a push into a full free FIFO, so FREE_FIFO_FULL is not proved, and the mover proof assumes that a completion or answer with a tag in use answers that entry's own command, so a stray answer that names a live entry is not covered. The head's bound holds while the table takes each request of the erase control within 2 cycles, which is not proved |
 | Bzura-GC: synthesis margin after two attempts | the request was a layout estimate that meets 425 MHz with real margin, where 1.0 had 4 ps. The scanner's LPN to L2P address path has its own stage since 1.0.1, and the estimate is now met with 42 ps to spare (`make synth-gc`), on the 64-bit compare of a release sequence number with the running maximum in `bza_gc_erase_seq`. A second attempt built that compare as a tree: it left the worst paths, but the estimate stayed at 41 ps on a 32-bit counter increment of the CSR block and a table stage, and an attempt that compared one stage early came out 83.7 ps short with ideal clocks. Neither was kept. The best figure is 42 ps |
 | Bzura-GC: limits of the test with a real Bzura-AWC | the four-shard system test (`dv/sys_tb`) injects no AXI errors and no LOAD_P2L failures, does not cut power during replay and resets no shard alone. The one-shard test (`dv/gc_awc_tb`) still keeps shards 1 to 3 idle and takes collector destinations only from superblocks never used before in its run |
-| Bzura-GC: 12 checker cover properties outside the plan are not reached | `make coverage` lists them (for example four error-log races of the CSR block and a valid taken at an output stage after the freeze) but does not require them, and two reachable branches are not hit, the erase slot's settle timer and the scanner's wait for the flash port to take its LOAD_P2L |
+| Bzura-GC: one branch and one checker cover property are not reached | `make coverage` reaches 1,123 of 1,124 branches and 75 of the 76 cover properties outside the plan. `c_deep_backlog` needs three single-event errors of the erase control or the CSR block within a few cycles while four other sources log back to back, and `gc_error_sources` lines up two. The settle timer's branch needs one count read of `bza_gc_erase_slot` to wait 64 cycles behind the erase control's other table requests. The longest wait seen is 12 cycles, and by count it stays under about 60, which is not proved |
 | Bzura-RR: the job bound is not proved as one chain | the proofs at Z = 4 close the command pick, the load, a drained read's end, the answer of each read and the wait of an end record, but not the decode length (asserted at 480 cycles an iteration plus 64 in every test) or the output latency (measured at 70 cycles against 100). The end-record bound holds while verdicts never come two cycles in a row, which the decode length gives. Two attempts were made |
 | Bzura-RR: thin synthesis margin | the full block meets 2,350 ps with +74.7 ps with ideal clocks, but the layout estimate of the whole block has only 3 ps to spare, on the sense buffer's intake head to its write-back bits (`make synth-rr`). Every unit's own layout meets the slow corner with at least +75.1 ps |
-| Bzura-RR: what the testbench does not check | the order of two jobs' results is not checked, because a job's end is not visible at the ports, no firmware HIST_DATA write lands in the same cycle as a job's update, and stray beats during traffic use read index 7 only. The decoder's forward and the count buffer's forward of the plan do not exist: a read of a pending column waits for its write, and a read-modify-write writes back in the cycle after its read, so the cover points are a stall and two read-modify-writes of one row back to back |
+| Bzura-RR: what the testbench does not check | a decode's verdict is not visible at the ports, so the order of two results is checked only where the ports bound both ends (a failed read, a job without reads, a decode's last beat and first data beat), and two successes whose data are both held have no checked order. HIST_DATA races with a job's update are tested on one entry (`rr_history_race`), not in the random tests. The decoder's forward and the count buffer's forward of the plan do not exist: a read of a pending column waits for its write, and a read-modify-write writes back in the cycle after its read, so the cover points are a stall and two read-modify-writes of one row back to back |
 | Bzura-GC and Bzura-AWC: a collector reset with flash or remap requests outstanding | the system test resets the flash model with the collector. The collector's specification lets completions of commands issued before its reset arrive and be logged, but a new COPY can reuse a flash tag that the old one still has outstanding, and a shard can still hold a remap request whose GC tag the new collector issues again. Neither was seen in 29 collector resets, and neither specification says what firmware must do first |
