@@ -13,6 +13,7 @@ cycles, and each 64-bit sequence compare fits one cycle.
 The erase-safety protocol was then model-checked in Murphi against one shard
 (``dv/protocol/bza_gc_erase.m``, see its README). Rows M-1 to M-5 are what
 that model found beyond the review. Each counterexample is a directed test.
+Row GC-6 was found later, with the four-shard system test.
 
 ==== ==================================================== ======== ====================================================== ================================
 Id   Failing case                                         Severity Fix                                                    Covered by
@@ -57,6 +58,13 @@ M-5  A recount after replay gives the count from the L2P  low      None in the d
      table, which is one low for every release that                rebuilt count must include the releases still to come.
      replay will send again, so the superblock later goes
      below 0.                                                                                                             cut (known issue)
+GC-6 The collector is reset alone while the flash         high     A collector stopped with ENABLE cleared that shows     ``sys_cuts`` (tag checks at
+     sequencer still holds its COPY, LOAD_P2L or ERASE.            IDLE has nothing outstanding. After the reset of a     every collector reset),
+     The new collector reuses those tags at once, so an            busy one, firmware waits until the sequencer has       ``sys_cuts 11
+     old COPY completion sends the remap of a destination          finished or dropped every old command before it sets   +old_cpl_delay=20000``
+     still being programmed, and an old ERASE completion           ENABLE, FORCE or RECOUNT. A remap still in a shard
+     frees a superblock that was not erased.                       meets a reused GC tag the same way, and no register
+                                                                   shows it (known issue).
 ==== ==================================================== ======== ====================================================== ================================
 
 Three more cases came out of the block's own tests and are fixed in the

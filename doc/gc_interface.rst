@@ -495,6 +495,36 @@ CTRL.HOLD, which the reset sets. A release that firmware lets in while an
 entry is still ABSENT is logged (RELEASE_STATE) and counted there, and a
 later table write overwrites that count.
 
+A collector that firmware has stopped by clearing CTRL.ENABLE and that shows
+STATUS.IDLE has no flash command and no remap request outstanding, so a
+reset then leaves nothing behind. A reset of a busy collector, for example to
+recover from a fault, can leave both, with the rules below.
+
+The flash sequencer can still hold collector commands from before the reset.
+The reset collector issues no flash command until firmware sets CTRL.ENABLE,
+writes CTRL.FORCE or writes RECOUNT, and from then on it can reuse the tags of
+those commands at once. Firmware must therefore wait until the sequencer has
+finished or dropped every collector command that it took before the reset
+before it does any of the three. A completion that the sequencer delivers in
+the meantime is logged (UNKNOWN_FTAG) and dropped, and such completions can
+fill the error log. If firmware starts the collector earlier, an old
+completion is taken for the new command with the same tag. An old COPY
+completion then sends the remap of a destination that is still being
+programmed, an old LOAD_P2L completion starts a scan before the new summary is
+in the buffer, and an old ERASE completion frees a superblock that has not
+been erased. The new collector can also erase the victim of an old COPY while
+that COPY still reads its source.
+
+A shard can also still hold a remap request from before the reset, and no
+register shows such requests. Its answer is logged (UNKNOWN_RTAG) and dropped
+only while no new entry with the same GC tag waits for an answer from that
+shard. Otherwise the old answer is taken for the new copy, whose entry is
+then freed before its own remap is answered, and that later answer is logged
+and dropped. The destination of the new copy may then be counted in its
+victim wrongly, which can leave the victim STUCK. Firmware that resets a busy
+collector while a shard holds back its answers (APPLY_PAUSE, a long ring
+stall) should reset the shards with it.
+
 Every destination dropped by a reset or a cut while its copy waited for its
 remap stays counted in the GC open superblock. The allocator must therefore
 keep a reserve of at least MAX_INFLIGHT destinations for each reset or cut it
@@ -687,7 +717,11 @@ Error log
 The error log is a FIFO of 16 entries. Software reads the oldest entry in
 ERRLOG_HEAD0 and ERRLOG_HEAD1 and removes it with ERRLOG_POP. Each new entry
 sets IRQ bit 0. When the log is full a new entry is dropped, and
-ERRLOG_STATUS.OVERFLOW and IRQ bit 1 are set. An entry is visible in
+ERRLOG_STATUS.OVERFLOW and IRQ bit 1 are set. Each of the six sources (the
+table, the scanner, the mover, the erase control, the flash port and
+WRITE_REFUSED) reaches the log through a queue of two entries, and an error
+whose source queue is full in the cycle it is reported is dropped in the
+same way, even while the log has room. An entry is visible in
 ERRLOG_STATUS at most 16 cycles after its cause. Errors of one cycle may be
 logged in any order.
 

@@ -72,6 +72,10 @@ Bench::Bench(const std::string& test, uint64_t seed_, int argc, char** argv)
   BZA_KNOB(fence_max);
   BZA_KNOB(checkpoint_interval);
   BZA_KNOB(enable_in_replay);
+  BZA_KNOB(reset_wait);
+  BZA_KNOB(reset_hunt);
+  BZA_KNOB(old_cpl_delay);
+  BZA_KNOB(answer_hold);
   BZA_KNOB(segment_limit);
   BZA_KNOB(cycle_limit);
 #undef BZA_KNOB
@@ -348,23 +352,30 @@ void Bench::drive_collector_flash() {
     std::vector<size_t> due;
     for (size_t i = 0; i < flash_jobs_.size(); i++)
       if (flash_jobs_[i].due <= cycle) due.push_back(i);
-    if (!due.empty()) {
-      size_t pick = due[rng.uniform(0, (uint32_t)due.size() - 1)];
-      fcpl_job_ = flash_jobs_[pick];
-      flash_jobs_.erase(flash_jobs_.begin() + pick);
-      fcpl_hold_ = true;
-
-      // The sequencer writes the summary into the buffer before it completes
-      if (fcpl_job_.op == 0) {
-        const Superblock& block = blocks_[fcpl_job_.sb];
-        for (uint32_t offset = 0; offset < knobs.sb_pages; offset++)
-          memory->write_word(p2l_buf + 4ull * offset, offset < block.summary.size() ? block.summary[offset] : kNone);
-      }
-    }
+    if (!due.empty()) hold_completion(due[rng.uniform(0, (uint32_t)due.size() - 1)]);
   }
   top->gc_fcpl_valid = fcpl_hold_;
   top->gc_fcpl_tag = fcpl_job_.tag;
   top->gc_fcpl_status = fcpl_job_.status;
+}
+
+void Bench::hold_completion(size_t index) {
+  fcpl_job_ = flash_jobs_[index];
+  flash_jobs_.erase(flash_jobs_.begin() + index);
+  fcpl_hold_ = true;
+
+  // The sequencer writes the summary into the buffer before it completes
+  if (fcpl_job_.op == 0) {
+    const Superblock& block = blocks_[fcpl_job_.sb];
+    for (uint32_t offset = 0; offset < knobs.sb_pages; offset++)
+      memory->write_word(p2l_buf + 4ull * offset, offset < block.summary.size() ? block.summary[offset] : kNone);
+  }
+}
+
+bool Bench::old_tag_outstanding(uint16_t tag) const {
+  for (const FlashJob& job : flash_jobs_)
+    if (job.generation != generation_ && job.tag == tag) return true;
+  return fcpl_hold_ && fcpl_job_.generation != generation_ && fcpl_job_.tag == tag;
 }
 
 // The fence waits for every host read taken before the request and its NAND reads
@@ -489,6 +500,10 @@ void Bench::on_release(Shard& shard, uint32_t ppa, uint32_t reason, uint64_t seq
 }
 
 void Bench::on_remap_req(Shard& shard, const GcReq& req, bool to_model) {
+  if (stale_tags_.count({shard.index, req.tag}))
+    report.fail("GC tag %u reused: shard %d takes a remap with it while the shard still holds the remap of that tag "
+                "from before collector reset %u",
+                req.tag, shard.index, generation_);
   if (to_model) shard.model->on_gc_req(req, cycle);
   CopyEntry& entry = entries_[req.tag];
   if (!entry.used || !entry.passed || entry.requested || entry.src != req.src || entry.dst != req.dst) {
@@ -505,7 +520,22 @@ void Bench::on_remap_req(Shard& shard, const GcReq& req, bool to_model) {
 
 void Bench::on_remap_rsp(Shard& shard, uint8_t tag, uint32_t result) {
   shard.model->on_gc_rsp(tag, result);
-  if (stale_tags_.erase({shard.index, tag})) return;
+
+  // An answer to a remap from before a collector reset must find its tag unused
+  // by the new collector, or it is taken for the new copy's answer.
+  if (stale_tags_.erase({shard.index, tag})) {
+    counts.old_answers++;
+    stale_since_poll_++;
+    report.note("shard %d answers GC tag %u from before collector reset %u, %" PRIu64 " copies since the reset",
+                shard.index, tag, generation_, counts.copies - copies_at_reset_);
+    const CopyEntry& entry = entries_[tag];
+    auto page = entry.used ? pages.find(entry.src) : pages.end();
+    if (entry.used && entry.passed && page != pages.end() && shard_of(page->second.lpn) == shard.index)
+      report.fail("GC tag %u reused: shard %d answers the remap from before collector reset %u while the new copy "
+                  "with that tag waits for its answer from the same shard",
+                  tag, shard.index, generation_);
+    return;
+  }
   CopyEntry& entry = entries_[tag];
   if (!entry.used || !entry.requested) {
     report.fail("shard %d remap answer for tag %u, which has no request", shard.index, tag);
@@ -582,7 +612,12 @@ void Bench::on_gc_grant(uint32_t ppa) {
 // Collector flash commands
 
 void Bench::on_fcmd(uint8_t op, uint16_t tag, uint32_t src, uint32_t dst) {
+  if (old_tag_outstanding(tag))
+    report.fail("flash tag 0x%03x reused: the collector issues op %u with it while the sequencer still holds the "
+                "command of that tag from before collector reset %u",
+                tag, op, generation_);
   FlashJob job;
+  job.generation = generation_;
   job.tag = tag;
   job.op = op;
   job.sb = sb_of(src);
@@ -647,6 +682,19 @@ void Bench::on_fcmd(uint8_t op, uint16_t tag, uint32_t src, uint32_t dst) {
 }
 
 void Bench::on_fcpl(const FlashJob& job) {
+  // A completion from before a collector reset changes nothing the new
+  // collector owns, and no new command may hold its tag.
+  if (job.generation != generation_) {
+    counts.old_completions++;
+    stale_since_poll_++;
+    const CopyEntry& entry = entries_[job.tag & 0xFF];
+    bool clash = job.op == 0 ? load_out_ : job.op == 2 ? erase_out_ : entry.used && entry.copying;
+    if (clash)
+      report.fail("flash tag 0x%03x reused: its completion from before collector reset %u arrives while the new "
+                  "command with that tag is outstanding",
+                  job.tag, job.generation + 1);
+    return;
+  }
   if (job.op == 0) {
     load_out_ = false;
   } else if (job.op == 1) {
@@ -755,6 +803,11 @@ void Bench::check_erase(uint32_t sb) {
   }
 
   // Nothing in flight names it
+  for (const FlashJob& job : flash_jobs_)
+    if (job.generation != generation_ && job.op == 1 && (sb_of(job.src) == sb || sb_of(job.dst) == sb))
+      report.fail("ERASE of superblock %u while a COPY from before the collector reset, src 0x%08x dst 0x%08x, is "
+                  "outstanding",
+                  sb, job.src, job.dst);
   for (const CopyEntry& entry : entries_)
     if (entry.used && (sb_of(entry.src) == sb || sb_of(entry.dst) == sb))
       report.fail("ERASE of superblock %u while copy src 0x%08x dst 0x%08x is in flight", sb, entry.src, entry.dst);

@@ -76,6 +76,10 @@ struct Knobs {
   uint32_t fence_max = 60;
   uint32_t checkpoint_interval = 1500;
   uint32_t enable_in_replay = 0;      // 1 sets the collector's ENABLE before the replays end
+  uint32_t reset_wait = 1;            // 0 sets ENABLE after a collector reset without waiting for old commands
+  uint32_t reset_hunt = 200000;       // cycles to wait for copies and remaps outstanding before a collector reset
+  uint32_t old_cpl_delay = 0;         // extra latency of commands the sequencer holds across a collector reset
+  uint32_t answer_hold = 0;           // cycles the shards keep APPLY_PAUSE set from a collector reset on
   uint64_t segment_limit = 1500000;   // cycles a segment may take to reach its erases
   uint64_t cycle_limit = 12000000;
 };
@@ -313,6 +317,7 @@ struct FlashJob {
   uint8_t status = 0;
   uint32_t sb = 0;
   uint32_t src = 0, dst = 0;
+  uint32_t generation = 0;            // collector resets before the command was issued
 };
 
 struct Counts {
@@ -321,6 +326,9 @@ struct Counts {
   uint64_t fences = 0, checkpoints = 0, nand_reads = 0, host_writes = 0, host_mus = 0, host_reads = 0;
   uint64_t prog_fails = 0, reused_host = 0, reused_gc = 0, cuts = 0, warned = 0, hard = 0, gc_resets = 0;
   uint64_t replayed_records = 0, replay_releases = 0, stuck = 0, worst_quiesce = 0;
+  uint64_t resets_with_commands = 0, resets_with_remaps = 0, resets_with_both = 0, old_completions = 0;
+  uint64_t old_answers = 0, old_ftags_logged = 0, longest_reset_wait = 0;
+  bool log_overflowed = false;
 };
 
 class Bench {
@@ -409,6 +417,8 @@ class Bench {
   void update_nand();
   void on_fcmd(uint8_t op, uint16_t tag, uint32_t src, uint32_t dst);
   void on_fcpl(const FlashJob& job);
+  void hold_completion(size_t index);
+  bool old_tag_outstanding(uint16_t tag) const;
   void on_seal(uint32_t sb);
   void on_free(uint32_t sb);
   void on_gc_grant(uint32_t ppa);
@@ -418,7 +428,10 @@ class Bench {
   void new_top(uint64_t reset_seed);
   void check_mapping(const char* when);
   int64_t expected_count(uint32_t sb) const;
-  void reset_collector_side();
+  void reset_collector_side(bool sequencer_too);
+  size_t old_flash_commands() const;
+  size_t remaps_in_shards() const;
+  bool wait_with_checkpoints(const std::function<bool()>& done, uint64_t limit);
   std::vector<uint64_t> rebuild_gc_floors_;
   bool take_all_free_ = false;
 
@@ -448,6 +461,9 @@ class Bench {
   bool erase_out_ = false;
   std::array<CopyEntry, 256> entries_{};
   std::set<std::pair<int, uint8_t>> stale_tags_;   // remaps sent before a collector reset
+  uint32_t generation_ = 0;                         // collector resets so far
+  uint64_t stale_since_poll_ = 0;                   // old completions and answers since the last log poll
+  uint64_t copies_at_reset_ = 0;
 
   // Fence
   bool fence_ack_ = false;

@@ -442,7 +442,18 @@ void Bench::checkpoint_all() {
 // injected may cause
 void Bench::poll_gc_log() {
   uint32_t held = gc_read(BZA_GC_REG_ERRLOG_STATUS);
-  if (held & 0x100) report.fail("collector error log overflowed");
+
+  // Clear an overflow that completions and answers of the old collector's
+  // commands cause while firmware rebuilds the table.
+  if ((held & 0x100) && stale_since_poll_ > 0) {
+    counts.log_overflowed = true;
+    gc_write(BZA_GC_REG_ERRLOG_POP, 2);
+    report.note("collector error log overflowed with %" PRIu64 " old completions and answers since the last poll",
+                stale_since_poll_);
+  } else if (held & 0x100) {
+    report.fail("collector error log overflowed");
+  }
+  stale_since_poll_ = 0;
   for (uint32_t i = 0; i < (held & 0x1F) && ok(); i++) {
     uint32_t code = gc_read(BZA_GC_REG_ERRLOG_HEAD0) & 0x1F;
     uint32_t detail = gc_read(BZA_GC_REG_ERRLOG_HEAD1);
@@ -463,8 +474,10 @@ void Bench::poll_gc_log() {
       report.note("superblock %u went STUCK with count %d, set SEALED again (TBL_RESULT 0x%08x)", sb, count, result);
       continue;
     }
+    if (code == BZA_GC_ERR_UNKNOWN_FTAG && counts.gc_resets > 0) counts.old_ftags_logged++;
+    bool old = (code == BZA_GC_ERR_UNKNOWN_RTAG || code == BZA_GC_ERR_UNKNOWN_FTAG) && counts.gc_resets > 0;
     bool caused = code == BZA_GC_ERR_COPY_READ_FAIL || code == BZA_GC_ERR_COPY_RETRY ||
-                  code == BZA_GC_ERR_ERASE_FAIL || (code == BZA_GC_ERR_UNKNOWN_RTAG && counts.gc_resets > 0);
+                  code == BZA_GC_ERR_ERASE_FAIL || old;
     if (!caused) report.fail("collector error log holds code %u detail 0x%08x", code, detail);
   }
 }
@@ -609,7 +622,8 @@ void Bench::power_cut() {
     }
     entry = CopyEntry{};
   }
-  reset_collector_side();
+  reset_collector_side(true);
+  stale_tags_.clear();
   nand_reads.clear();
 
   // Host PPAs granted before the cut that no program will use
@@ -729,18 +743,29 @@ void Bench::power_cut() {
 
 // Collector state that a reset or a cut drops
 //
-// The flash sequencer is reset with the collector, so no completion of a
-// command from before the reset can meet a new command with the same tag.
-void Bench::reset_collector_side() {
-  for (const FlashJob& job : flash_jobs_)
+// A cut loses the sequencer's commands. After a reset of the collector alone
+// the sequencer finishes them and delivers their completions, which firmware
+// waits for before it enables collection.
+void Bench::reset_collector_side(bool sequencer_too) {
+  for (FlashJob& job : flash_jobs_) {
     if (job.op == 1) {
       Page& page = pages[job.dst];
       page.programmed = true;
       page.good = false;
       bad_ppas.insert(job.dst);
     }
-  flash_jobs_.clear();
-  fcpl_hold_ = false;
+    job.due += knobs.old_cpl_delay;
+  }
+  if (fcpl_hold_ && fcpl_job_.op == 1) {
+    Page& page = pages[fcpl_job_.dst];
+    page.programmed = true;
+    page.good = false;
+    bad_ppas.insert(fcpl_job_.dst);
+  }
+  if (sequencer_too) {
+    flash_jobs_.clear();
+    fcpl_hold_ = false;
+  }
   load_out_ = false;
   erase_out_ = false;
   seal_hold_ = false;
@@ -767,12 +792,56 @@ void Bench::reset_collector_side() {
 
 // Reset the collector alone under traffic, then rebuild its table
 
+size_t Bench::old_flash_commands() const {
+  size_t held = 0;
+  for (const FlashJob& job : flash_jobs_)
+    if (job.generation != generation_) held++;
+  if (fcpl_hold_ && fcpl_job_.generation != generation_) held++;
+  return held;
+}
+
+size_t Bench::remaps_in_shards() const {
+  size_t held = 0;
+  for (const CopyEntry& entry : entries_)
+    if (entry.used && entry.requested) held++;
+  return held;
+}
+
+bool Bench::wait_with_checkpoints(const std::function<bool()>& done, uint64_t limit) {
+  uint64_t end = cycle + limit;
+  uint64_t next_checkpoint = cycle + knobs.checkpoint_interval;
+  while (ok() && !done()) {
+    if (cycle >= end) return false;
+    step();
+    if (cycle >= next_checkpoint) {
+      checkpoint_all();
+      next_checkpoint = cycle + knobs.checkpoint_interval;
+    }
+  }
+  return ok();
+}
+
 void Bench::gc_reset() {
   uint64_t delay = rng.uniform(0, 10000);
   for (uint64_t i = 0; i < delay && ok(); i++) step();
+
+  // Assert the reset while copies and remaps are outstanding
+  wait_with_checkpoints([&] { return (!flash_jobs_.empty() || fcpl_hold_) && remaps_in_shards() > 0; },
+                        knobs.reset_hunt);
+  uint32_t paused = BZA_CTRL_INTAKE_EN_MASK | BZA_CTRL_APPLY_PAUSE_MASK;
+  if (knobs.answer_hold)
+    for (auto& shard : shards) awc_write(shard->index, BZA_REG_CTRL, paused);
   if (!ok()) return;
+  size_t commands = flash_jobs_.size() + (fcpl_hold_ ? 1 : 0);
+  size_t remaps = remaps_in_shards();
   counts.gc_resets++;
-  report.note("collector reset %" PRIu64 " at cycle %" PRIu64, counts.gc_resets, cycle);
+  if (commands) counts.resets_with_commands++;
+  if (remaps) counts.resets_with_remaps++;
+  if (commands && remaps) counts.resets_with_both++;
+  report.note("collector reset %" PRIu64 " at cycle %" PRIu64 " with %zu flash commands and %zu remaps outstanding",
+              counts.gc_resets, cycle, commands, remaps);
+  generation_++;
+  copies_at_reset_ = counts.copies;
   resetting_gc = true;
   top->gc_rst_n = 0;
   uint32_t cycles = rng.uniform(2, 20);
@@ -796,17 +865,46 @@ void Bench::gc_reset() {
     }
     entry = CopyEntry{};
   }
-  reset_collector_side();
+  reset_collector_side(false);
+
+  // Offer an old completion in the first cycle after the reset
+  if (!fcpl_hold_ && !flash_jobs_.empty()) {
+    size_t first = 0;
+    for (size_t i = 1; i < flash_jobs_.size(); i++)
+      if (flash_jobs_[i].due < flash_jobs_[first].due) first = i;
+    hold_completion(first);
+  }
   resetting_gc = false;
+  uint64_t reset_end = cycle;
   last_progress_mark();
   gc_write(BZA_GC_REG_CTRL, BZA_GC_CTRL_HOLD_MASK);
 
   // Floors from each shard's next sequence number
   rebuild_gc_floors_.clear();
   for (auto& shard : shards) rebuild_gc_floors_.push_back(awc_read64(shard->index, BZA_REG_NEXT_SEQ_LO) - 1);
-  rebuild_gc("collector reset", true);
-  report.note("collector reset dropped %d copies whose remap was not sent, %zu remaps still in the shards", orphans,
-              stale_tags_.size());
+  bool wait = knobs.reset_wait != 0;
+  rebuild_gc("collector reset", !wait);
+  report.note("collector reset dropped %d copies whose remap was not sent, %zu remaps still in the shards, %zu old "
+              "flash commands left after the rebuild",
+              orphans, stale_tags_.size(), old_flash_commands());
+
+  // Enable collection once the sequencer holds no command of the old collector
+  if (wait) {
+    if (!wait_with_checkpoints([&] { return old_flash_commands() == 0; }, 400000)) {
+      if (ok()) report.fail("the sequencer still holds %zu commands of the old collector", old_flash_commands());
+      return;
+    }
+    counts.longest_reset_wait = std::max(counts.longest_reset_wait, cycle - reset_end);
+    gc_write(BZA_GC_REG_CTRL, BZA_GC_CTRL_ENABLE_MASK);
+    report.note("collection enabled %" PRIu64 " cycles after the reset", cycle - reset_end);
+  }
+
+  // Hold the shards' answers past the new collector's first remaps
+  if (knobs.answer_hold) {
+    uint64_t end = cycle + knobs.answer_hold;
+    wait_with_checkpoints([&] { return cycle >= end; }, knobs.answer_hold + 1);
+    for (auto& shard : shards) awc_write(shard->index, BZA_REG_CTRL, BZA_CTRL_INTAKE_EN_MASK);
+  }
 }
 
 // Stop the host, let both blocks go idle, take every free superblock
@@ -902,6 +1000,9 @@ void Bench::final_checks() {
   if (counts.cuts != knobs.cuts) report.fail("%" PRIu64 " cuts made, %u planned", counts.cuts, knobs.cuts);
   if (counts.gc_resets != knobs.gc_resets)
     report.fail("%" PRIu64 " collector resets made, %u planned", counts.gc_resets, knobs.gc_resets);
+  if (!counts.log_overflowed && counts.old_ftags_logged != counts.old_completions)
+    report.fail("%" PRIu64 " old flash completions delivered, but %" PRIu64 " logged as UNKNOWN_FTAG",
+                counts.old_completions, counts.old_ftags_logged);
   for (auto& shard : shards)
     if (shard->model->counter_commits == 0 && counts.cuts == 0) report.fail("shard %d committed nothing", shard->index);
 }
@@ -914,6 +1015,11 @@ int Bench::finish() {
               " hard), %" PRIu64 " records and %" PRIu64 " releases replayed, %" PRIu64 " collector resets",
               counts.cuts, counts.warned, counts.worst_quiesce, counts.hard, counts.replayed_records,
               counts.replay_releases, counts.gc_resets);
+  report.note("collector resets: %" PRIu64 " with flash commands outstanding, %" PRIu64 " with remaps in the shards, %"
+              PRIu64 " with both; %" PRIu64 " old completions and %" PRIu64 " old answers taken after them, longest "
+              "wait for the sequencer %" PRIu64 " cycles",
+              counts.resets_with_commands, counts.resets_with_remaps, counts.resets_with_both, counts.old_completions,
+              counts.old_answers, counts.longest_reset_wait);
   report.note("host: %" PRIu64 " writes of %" PRIu64 " MUs, %" PRIu64 " reads (%" PRIu64 " NAND reads), %" PRIu64
               " program failures; %" PRIu64 " copies, %" PRIu64 " landed, %" PRIu64 " dropped, %" PRIu64
               " copy program failures, %" PRIu64 " copy read failures, %" PRIu64 " erases, %" PRIu64
