@@ -9,7 +9,9 @@ change that lets a held host read step aside was reviewed in the same way
 before its RTL was written, which added R-9 to R-11. R-12 is the hold of
 host reads that release 1.0.1 fixes. AWC-R1 to AWC-R7 come from the same
 kind of review of the two changes of release 1.0.2, which end host reads at
-the freeze and keep the GC port closed until the journal has started. Each
+the freeze and keep the GC port closed until the journal has started.
+AWC-R8 was found by the summary-offer proof once it no longer assumed where
+a replay leaves the ring. Each
 row gives the failing case, its
 severity, the fix now in the design or the reason for none, and the test or
 run that covers it. A test named here is a top-level test of ``dv/tb`` unless another folder is
@@ -286,3 +288,14 @@ given.
      - The intake and STATUS.INTAKE_OPEN wait for the same journal-open flag
        as the GC port.
      - ``csr_journal_start``; top-level checker
+   * - AWC-R8
+     - A replay stops in the summary reserve, with HEAD_OFF left where it
+       was. In the cycle after the replay starts the journal, the reserve flag
+       still shows the ring before the start, so the intake or the GC port
+       takes one request. A power failure before firmware moves the head then
+       needs a summary that does not fit, and ``quiesce_done`` never rises.
+     - hang
+     - The reserve flag is held low in the cycle in which the journal starts,
+       so it first shows the ring after the start.
+     - ``power_reserve_late`` (a GC request waiting through the replay);
+       summary-offer proof, task ``replay``

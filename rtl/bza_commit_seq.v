@@ -650,7 +650,9 @@ module bza_commit_seq (
     end else begin
       free_q <= NORMAL_LIMIT - {1'b0, used};
       free_all_q <= SUMMARY_LIMIT - {1'b0, used};
-      reserve_ok_q <= ({1'b0, used} < RESERVE_LIMIT);
+      // Hold the reserve flag low in the start cycle, because the tail jumps
+      // there and the flag would show the ring before the start for a cycle.
+      reserve_ok_q <= !init_now && ({1'b0, used} < RESERVE_LIMIT);
       tail_moved_q <= record_go || init_now;
       offered_q <= cs_jw_valid && !jw_cs_ready;
 

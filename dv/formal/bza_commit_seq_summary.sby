@@ -1,10 +1,13 @@
 [tasks]
 prove
+replay
 cover
 
 [options]
 prove: mode prove
 prove: depth 4
+replay: mode prove
+replay: depth 4
 cover: mode cover
 cover: depth 24
 
@@ -12,7 +15,8 @@ cover: depth 24
 smtbmc yices
 
 [script]
-read_slang -I include bza_ram_1r1w.v bza_fifo.v bza_cs_gc.v bza_commit_seq.v bza_commit_seq_summary_formal.sv --top bza_commit_seq_summary_formal
+prove: read_slang -I include bza_ram_1r1w.v bza_fifo.v bza_cs_gc.v bza_commit_seq.v bza_commit_seq_summary_formal.sv --top bza_commit_seq_summary_formal
+~prove: read_slang -G ANY_REPLAY_STOP=1 -I include bza_ram_1r1w.v bza_fifo.v bza_cs_gc.v bza_commit_seq.v bza_commit_seq_summary_formal.sv --top bza_commit_seq_summary_formal
 prep -top bza_commit_seq_summary_formal
 
 [files]

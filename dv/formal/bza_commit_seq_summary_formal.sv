@@ -9,6 +9,7 @@ module bza_commit_seq_summary_formal (
     in_alloc_count,
     in_alloc_mask,
     in_alloc_tag,
+    intake_take,
     rl_ready_vec,
     pt_retire_cnt,
     pt_rollback_vec,
@@ -46,6 +47,9 @@ module bza_commit_seq_summary_formal (
   // Cycles from the summary's conditions to its offer
   parameter integer SUMMARY_BOUND = BZA_GC_QUEUE_DEPTH + 2;
 
+  // Let a replay stop anywhere in the ring, the reserve included
+  parameter integer ANY_REPLAY_STOP = 0;
+
   localparam integer SUMMARY_RESERVE = 2 + BZA_GROUPS * SLOTS + (BZA_RETIRE_DEPTH + 3) / 4
       + (BZA_GC_QUEUE_DEPTH + 3) / 4;
   localparam integer NORMAL_LIMIT = BZA_RING_BEATS - 1 - SUMMARY_RESERVE;
@@ -60,6 +64,7 @@ module bza_commit_seq_summary_formal (
   input logic [BZA_COUNT_W-1:0] in_alloc_count;
   input logic [BZA_CHUNK_MUS-1:0] in_alloc_mask;
   input logic [BZA_HTAG_W-1:0] in_alloc_tag;
+  input logic intake_take;
   input logic [SLOTS-1:0] rl_ready_vec;
   input logic [3:0] pt_retire_cnt;
   input logic [SLOTS-1:0] pt_rollback_vec;
@@ -115,6 +120,8 @@ module bza_commit_seq_summary_formal (
   wire [4:0] cs_backlog;
   wire cs_cnt_ring_stall;
   wire cs_reserve_ok;
+  wire cs_journal_open;
+  wire cs_summary_skip;
   wire gc_req_ready;
   wire cs_gc_err_valid;
   wire [BZA_GC_TAG_W-1:0] cs_gc_err_tag;
@@ -179,6 +186,8 @@ module bza_commit_seq_summary_formal (
       .cs_backlog(cs_backlog),
       .cs_cnt_ring_stall(cs_cnt_ring_stall),
       .cs_reserve_ok(cs_reserve_ok),
+      .cs_journal_open(cs_journal_open),
+      .cs_summary_skip(cs_summary_skip),
       .gc_req_valid(gc_req_valid),
       .gc_req_ready(gc_req_ready),
       .gc_req_tag(gc_req_tag),
@@ -215,6 +224,8 @@ module bza_commit_seq_summary_formal (
   logic [BZA_RING_OFF_W-1:0] head_q;
   logic frozen_q;
   logic open_q;
+  logic [1:0] intake_held;
+  logic alloc_seen;
   wire record_go = cs_jw_valid && jw_cs_ready;
   wire go_slot = record_go && u_dut.rec_has_slot_q;
   wire summary_offer = cs_jw_valid && cs_jw_type == BZA_REC_RELEASE && cs_jw_flags == BZA_FLAG_SUMMARY;
@@ -230,6 +241,8 @@ module bza_commit_seq_summary_formal (
       head_q <= '0;
       frozen_q <= 1'b0;
       open_q <= 1'b0;
+      intake_held <= '0;
+      alloc_seen <= 1'b0;
     end else begin
       live <= (live | (in_alloc_valid ? (SLOTS'(1) << in_alloc_slot) : '0))
           & ~(go_slot ? (SLOTS'(1) << cs_jw_slot) : '0);
@@ -238,6 +251,8 @@ module bza_commit_seq_summary_formal (
       head_q <= cr_head_off;
       frozen_q <= pw_freeze;
       if (init_now) open_q <= 1'b1;
+      intake_held <= intake_held + 2'(intake_take) - 2'(in_alloc_valid);
+      if (in_alloc_valid) alloc_seen <= 1'b1;
     end
   end
 
@@ -262,17 +277,37 @@ module bza_commit_seq_summary_formal (
     end
   end
 
+  // Intake and start rules for a replay that stops anywhere
+  // The intake takes a descriptor only while the sequencer reports the journal
+  // open and the reserve free, holds at most three (its queue and command
+  // stage), and allocates a slot only for a descriptor it holds. PPAs are
+  // retired only from the programs of allocated commands, and the journal is
+  // started once.
+  always @(*) begin
+    if (rst_n && started && ANY_REPLAY_STOP != 0) begin
+      if (intake_take) begin
+        assume (cs_journal_open && cs_reserve_ok && !pw_freeze);
+        assume (intake_held != 2'd3 || in_alloc_valid);
+      end
+      if (in_alloc_valid) assume (intake_held != 2'd0);
+      if (!alloc_seen) assume (pt_retire_cnt == 4'd0);
+      if (init_now) assume (!open_q);
+    end
+  end
+
   // Firmware and freeze rules
   // The head only moves forward inside the used part of the ring. A journal
-  // is opened before the freeze while the sequencer holds no record, and a
-  // replay leaves room for the summary. The freeze is sticky, and the journal
-  // writer reads the slot table only after it.
+  // is started before the freeze while the sequencer holds no record, and
+  // unless ANY_REPLAY_STOP is set a replay leaves room for the summary. The
+  // freeze is sticky, and the journal writer reads the slot table only after
+  // it.
   always @(*) begin
     if (rst_n && started) begin
       assume (BZA_RING_OFF_W'(cs_tail - cr_head_off) <= BZA_RING_OFF_W'(cs_tail - head_q));
       if (init_now) begin
         assume (!pw_freeze && !(cr_init && rp_init_valid) && !u_dut.rec_valid_q);
-        if (rp_init_valid) assume (32'(BZA_RING_OFF_W'(rp_stop_off - cr_head_off)) <= NORMAL_LIMIT);
+        if (rp_init_valid && ANY_REPLAY_STOP == 0)
+          assume (32'(BZA_RING_OFF_W'(rp_stop_off - cr_head_off)) <= NORMAL_LIMIT);
       end
       if (frozen_q) assume (pw_freeze);
       if (jw_cs_info_rd_valid) assume (pw_freeze);
@@ -420,7 +455,23 @@ module bza_commit_seq_summary_formal (
         assert (u_dut.free_q == 15'(NORMAL_LIMIT) - {1'b0, used_before});
         assert (u_dut.free_all_q == 15'(BZA_RING_BEATS - 1) - {1'b0, used_before});
       end
-      if (!u_dut.summary_loaded_q || u_dut.rec_valid_q) assert (32'(used) <= NORMAL_LIMIT);
+      if (!u_dut.tail_moved_q) assert (u_dut.reserve_ok_q == (32'(used_before) <= NORMAL_LIMIT));
+      if (u_dut.rec_valid_q) assert (32'(used) <= NORMAL_LIMIT);
+      if (ANY_REPLAY_STOP == 0 && !u_dut.summary_loaded_q) assert (32'(used) <= NORMAL_LIMIT);
+
+      // Nothing to summarize beyond the normal limit
+      if (ANY_REPLAY_STOP != 0) begin
+        if (!u_dut.summary_loaded_q && 32'(used) > NORMAL_LIMIT) begin
+          assert (!alloc_seen && intake_held == 2'd0 && !u_dut.alloc_valid_q);
+          assert (!u_dut.read_valid_s1 && !u_dut.data_valid_s2 && u_dut.retire_cnt_q == 4'd0);
+          assert (u_dut.u_gc.u_queue.fill == '0 && u_dut.u_gc.drop_count_q == '0);
+        end
+        if (!alloc_seen) assert (live == '0 && !u_dut.alloc_valid_q && u_dut.retire_cnt_q == 4'd0);
+        if (!open_q) begin
+          assert (!alloc_seen && intake_held == 2'd0 && !u_dut.rec_valid_q);
+          assert (u_dut.u_gc.u_queue.fill == '0 && u_dut.u_gc.drop_count_q == '0);
+        end
+      end
       if (u_dut.offered_q && u_dut.rec_valid_q && !u_dut.rec_summary_q)
         assert (32'(used) + 32'(u_dut.rec_len_q) <= NORMAL_LIMIT);
       if (u_dut.offered_q) assert (u_dut.rec_valid_q);
@@ -442,11 +493,28 @@ module bza_commit_seq_summary_formal (
     end
   end
 
-  // Reach the summary offer
+  // Mark a request taken in the cycle after the journal start
+  // The covers avoid this cycle, in which cs_reserve_ok still reflects the
+  // tail before the start, so that no cover relies on it.
+  logic start_seen_q;
+  logic late_take_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_seen_q <= 1'b0;
+      late_take_q <= 1'b0;
+    end else begin
+      start_seen_q <= init_now;
+      if (start_seen_q && (intake_take || (gc_req_valid && gc_req_ready))) late_take_q <= 1'b1;
+    end
+  end
+
+  // Reach the summary offer and the skip
   always @(*) begin
-    if (rst_n && started) begin
+    if (rst_n && started && !late_take_q) begin
       cover (summary_offer && live != '0);
       cover (summary_wait && waited == CNT_W'(SUMMARY_BOUND - 1));
+      cover (u_dut.skip_summary && 32'(used) > NORMAL_LIMIT);
     end
   end
 

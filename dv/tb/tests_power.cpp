@@ -315,6 +315,7 @@ class PowerHarness {
   uint64_t journal_writes_in_replay = 0;
   int zero_outside_reported = 0;
   std::function<bool()> replay_trigger;
+  std::function<void()> after_replay_start;
 
   uint64_t fall_cycle = 0;
   uint64_t quiesce_cycle = 0;
@@ -930,6 +931,7 @@ bool PowerHarness::recover(bool cut_in_replay, bool reopen) {
     env.dispatch_hook = [this] { observe_replay(); };
     stats.replays++;
     if (!replay_start()) return false;
+    if (after_replay_start) after_replay_start();
 
     // Draw a cut at some point of the walk
     if (replay_backpressure >= 0) env.dram.backpressure = replay_backpressure;
@@ -1659,6 +1661,36 @@ void test_power_reserve_again(Env& env) {
   if (env.drain(40000)) env.final_checks();
 }
 
+// A GC request waits at the port while the replay of a full ring runs
+void test_power_reserve_late(Env& env) {
+  PowerHarness harness(env);
+  int replays = 0;
+  harness.after_replay_start = [&] {
+    env.report.note("replay %d started", ++replays);
+    if (replays != 2) return;
+    for (uint32_t mu = 0; mu < kChunkMus; mu++) {
+      uint32_t lpn = (env.chunks[71] << 5) | mu;
+      uint32_t source = env.dram.read_word(env.l2p_base + 4ull * lpn);
+      if (source == kPpaNone) continue;
+      env.host.push_gc(GcReq{env.next_gc_tag(), lpn, source, env.next_gc_ppa++});
+      env.report.note("GC request on LPN 0x%08x offered during the replay", lpn);
+      break;
+    }
+  };
+  if (!fill_reserve_and_cut(env, harness)) return;
+  harness.after_replay_start = nullptr;
+  harness.resume(false);
+  harness.checkpoints_enabled = false;
+  uint32_t tail = env.apb_read(reg::kTailOff) & 0x3FFF;
+  uint32_t used = (tail + kRingBeats - harness.head_off) % kRingBeats;
+  env.report.note("replay left %u beats used from head %u, GC requests still queued at the port %zu", used,
+                  harness.head_off, env.host.gc_queued());
+  harness.arm_cut(CutKind::kWarned, env.cycle + 1, Tear::kKeepArrived);
+  env.run(2);
+  harness.finish_warned_cut();
+  env.report.note("second power failure: quiesce_done cycle %" PRIu64, harness.quiesce_cycle);
+}
+
 // R-5 and DR-9: a power failure while APPLY_PAUSE holds a backlog of sixteen overlapping records
 
 void test_power_apply_pause(Env& env) {
@@ -2282,6 +2314,7 @@ TestRegistrar register_cpl_stopped("power_cpl_stopped", test_power_cpl_stopped);
 TestRegistrar register_cpl_return("power_cpl_return", test_power_cpl_return);
 TestRegistrar register_read_take("power_read_take", test_power_read_take);
 TestRegistrar register_reserve_again("power_reserve_again", test_power_reserve_again);
+TestRegistrar register_reserve_late("power_reserve_late", test_power_reserve_late);
 TestRegistrar register_ppa_reuse("power_ppa_reuse", test_power_ppa_reuse);
 }  // namespace
 
