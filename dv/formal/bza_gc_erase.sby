@@ -16,8 +16,8 @@ cover: smtbmc yices
 read_slang -DFORMAL -I include bza_fifo.v bza_gc_erase_slot.v bza_gc_erase_seq.v bza_gc_erase_head.v bza_gc_erase_free.v bza_gc_erase.v bza_gc_erase_chk.sv bza_gc_erase_formal.sv --top bza_gc_erase_formal
 prep -top bza_gc_erase_formal
 select -assert-any c:*head_reaches_fence*
-prove: chformal -assert -remove c:*head_reaches_fence*
-cover: chformal -cover -remove c:*c_full_drop* c:*c_queue_full*
+prove: chformal -assert -remove c:*head_reaches_fence* c:u_dut.u_erase_chk.full_* c:u_dut.u_erase_chk.free_*
+cover: chformal -cover -remove c:*c_queue_full*
 
 [files]
 include/bza_gc_params.vh ../../rtl/include/bza_gc_params.vh

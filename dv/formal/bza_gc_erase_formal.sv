@@ -248,8 +248,9 @@ module bza_gc_erase_formal (
   // while frozen, because the flash port drops it. Only the firmware and the
   // erase control turn entries FREE, each with one request at a time
   // answered after three cycles, so the table pushes at most two
-  // superblocks into the free FIFO in any four cycles, and never more
-  // superblocks than the FIFO holds.
+  // superblocks into the free FIFO in any four cycles. Firmware can queue a
+  // superblock again after moving it out of FREE and back, so a push may
+  // find the FIFO full.
   wire [3:0] alloc_phase = u_dut.slot_phase[mv_alloc_slot*4+:4];
   wire [3:0] done_phase = u_dut.slot_phase[sc_done_slot*4+:4];
   wire [9:0] free_flight = u_dut.u_erase_chk.own_flight[mv_free_slot*10+:10];
@@ -272,7 +273,6 @@ module bza_gc_erase_formal (
     if (fl_er_cpl_valid) assume (u_dut.u_erase_chk.erase_open && !cr_frozen);
     assume (3'(tb_free_push_valid) + 3'(push_history[0]) + 3'(push_history[1]) +
             3'(push_history[2]) <= 3'd2);
-    assume (!(tb_free_push_valid && !u_dut.u_free.push_ready));
     if (!er_tb_valid) assume (!tb_er_ready);
     assume (cr_settle < 16'd4);
     assume (cr_rescan_limit < 4'd2);
@@ -291,6 +291,7 @@ module bza_gc_erase_formal (
   localparam [2:0] H_FENCE = 3'd2;
   localparam [2:0] H_ERASE = 3'd3;
   localparam [2:0] H_CPL = 3'd4;
+  localparam [2:0] H_BAD = 3'd6;
   localparam [7:0] EXPECT_ERASING = 8'd1 << BZA_GC_ERASING;
   localparam [7:0] EXPECT_VICTIM = 8'd1 << BZA_GC_VICTIM;
   localparam [7:0] EXPECT_FREE = 8'd1 << BZA_GC_FREE;
@@ -325,8 +326,17 @@ module bza_gc_erase_formal (
         assert (u_dut.u_erase_chk.snap_s2_max == ref_max_d1);
       end
 
-      // No full free pushes
-      assert (u_dut.u_full.fill == '0);
+      // STUCK and ERASE_FAIL against the table port
+      // Both follow a table answer, and the next answer comes at the
+      // earliest four cycles after the port is chosen again.
+      if (u_dut.u_erase_chk.since_stuck <= 3'd1) assert (tb_taken == 3'd0);
+      if (u_dut.u_erase_chk.since_stuck == 3'd2) assert (tb_taken <= 3'd1);
+      if (u_dut.u_erase_chk.since_stuck == 3'd3) assert (tb_taken <= 3'd3);
+      if (u_dut.u_erase_chk.since_fail <= 3'd3) assert (head_state == H_BAD);
+      if (u_dut.u_erase_chk.since_fail == 3'd0) assert (u_dut.u_head.req_q);
+      if (u_dut.u_erase_chk.since_fail == 3'd1 && head_busy) assert (tb_taken == 3'd0);
+      if (u_dut.u_erase_chk.since_fail == 3'd2 && head_busy) assert (tb_taken <= 3'd1);
+      if (u_dut.u_erase_chk.since_fail == 3'd3 && head_busy) assert (tb_taken <= 3'd3);
 
       // Queue against the checker's copy
       assert (u_dut.u_wait.fill <= 3'd4);
@@ -347,6 +357,7 @@ module bza_gc_erase_formal (
       assert (u_dut.u_erase_chk.tb_open == (tb_taken != 3'd0));
       assert (tb_taken == 3'd0 || tb_taken == 3'd1 || tb_taken == 3'd2 || tb_taken == 3'd4);
       assert (!u_dut.tb_valid_q || u_dut.tb_busy);
+      if (u_dut.tb_busy) assert (u_dut.tb_op_q != BZA_GC_OP_RETIRE);
       if (u_dut.tb_busy) begin
         assert (u_dut.tb_owner == 4'd1 || u_dut.tb_owner == 4'd2 || u_dut.tb_owner == 4'd4 ||
                 u_dut.tb_owner == 4'd8);

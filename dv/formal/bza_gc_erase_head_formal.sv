@@ -243,39 +243,48 @@ module bza_gc_erase_head_formal (
   localparam [2:0] H_CPL = 3'd4;
   localparam [2:0] H_STUCK = 3'd7;
   localparam [7:0] EXPECT_ERASING = 8'd1 << BZA_GC_ERASING;
-  localparam integer TURN = 7;
-  localparam integer HEAD_BOUND = 59;
+
+  // Light or loaded table
+`ifdef LOADED
+  localparam integer TABLE_WAIT = 23;
+  wire head_moving = u_dut.u_erase_chk.head_moving_loaded;
+  wire [7:0] head_wait = u_dut.u_erase_chk.head_wait_loaded;
+`else
+  localparam integer TABLE_WAIT = 2;
+  wire head_moving = u_dut.u_erase_chk.head_moving;
+  wire [7:0] head_wait = 8'(u_dut.u_erase_chk.head_wait);
+`endif
+  localparam integer TURN = TABLE_WAIT + 5;
+  localparam integer HEAD_BOUND = 2 + 8 * TURN + 1;
 
   wire [2:0] head_state = u_dut.u_head.state;
   wire head_request = u_dut.u_head.req_q;
   wire head_busy = u_dut.tb_busy && u_dut.tb_owner[2];
-  wire head_moving = u_dut.u_erase_chk.head_moving;
-  wire [6:0] head_wait = u_dut.u_erase_chk.head_wait;
-  wire [2:0] tb_wait = u_dut.u_erase_chk.tb_wait;
+  wire [4:0] tb_wait = u_dut.u_erase_chk.tb_wait;
 
   // Cycles until the port can choose again
   // A request waits at most two cycles for the table while the head's count
   // runs, is answered three cycles after it is taken, and frees the port one
   // cycle after the answer.
-  logic [6:0] port_free_in;
+  logic [8:0] port_free_in;
 
   always_comb begin
-    if (!u_dut.tb_busy) port_free_in = 7'd0;
-    else if (u_dut.tb_valid_q) port_free_in = 7'd6 - 7'(tb_wait);
-    else if (tb_taken[0]) port_free_in = 7'd3;
-    else if (tb_taken[1]) port_free_in = 7'd2;
-    else port_free_in = 7'd1;
+    if (!u_dut.tb_busy) port_free_in = 9'd0;
+    else if (u_dut.tb_valid_q) port_free_in = 9'(TABLE_WAIT + 4) - 9'(tb_wait);
+    else if (tb_taken[0]) port_free_in = 9'd3;
+    else if (tb_taken[1]) port_free_in = 9'd2;
+    else port_free_in = 9'd1;
   end
 
   // Other requesters that the pointer lets go before the head
-  logic [6:0] turns_ahead;
+  logic [8:0] turns_ahead;
 
   always_comb begin
     case (u_dut.rr_above)
-      4'b1110: turns_ahead = 7'd1;
-      4'b1100: turns_ahead = 7'd0;
-      4'b1000: turns_ahead = 7'd3;
-      default: turns_ahead = 7'd2;
+      4'b1110: turns_ahead = 9'd1;
+      4'b1100: turns_ahead = 9'd0;
+      4'b1000: turns_ahead = 9'd3;
+      default: turns_ahead = 9'd2;
     endcase
   end
 
@@ -283,7 +292,7 @@ module bza_gc_erase_head_formal (
   // After a count read that is not 0 the STUCK request waits behind all three
   // other requesters, because the pointer has just passed the head.
   localparam integer STUCK_TURNS = 3 * TURN + TURN - 1;
-  logic [6:0] cycles_left;
+  logic [8:0] cycles_left;
 
   always_comb begin
     case ({
@@ -292,7 +301,7 @@ module bza_gc_erase_head_formal (
       2'b10:   cycles_left = port_free_in + TURN * turns_ahead + TURN + STUCK_TURNS;
       2'b11:   cycles_left = port_free_in + STUCK_TURNS;
       2'b00:   cycles_left = port_free_in + TURN * turns_ahead + TURN - 1;
-      default: cycles_left = port_free_in - 7'd1;
+      default: cycles_left = port_free_in - 9'd1;
     endcase
   end
 
@@ -331,7 +340,7 @@ module bza_gc_erase_head_formal (
       assert (u_dut.u_erase_chk.tb_open == (tb_taken != 3'd0));
       assert (tb_taken == 3'd0 || tb_taken == 3'd1 || tb_taken == 3'd2 || tb_taken == 3'd4);
       assert (!u_dut.tb_valid_q || u_dut.tb_busy);
-      assert (u_dut.tb_valid_q || tb_wait == 3'd0);
+      assert (u_dut.tb_valid_q || tb_wait == 5'd0);
       if (u_dut.tb_busy) begin
         assert (u_dut.tb_owner == 4'd1 || u_dut.tb_owner == 4'd2 || u_dut.tb_owner == 4'd4 ||
                 u_dut.tb_owner == 4'd8);
@@ -386,12 +395,12 @@ module bza_gc_erase_head_formal (
 
       // Rank of the head's wait
       if (head_moving && head_state == H_IDLE) begin
-        assert (head_wait <= 7'd2);
-        if (head_wait != 7'd0) assert (u_dut.u_head.snap_valid && u_dut.floors_ok);
-        if (head_wait > 7'd1) assert (u_dut.u_head.head_passed);
+        assert (head_wait <= 8'd2);
+        if (head_wait != 8'd0) assert (u_dut.u_head.snap_valid && u_dut.floors_ok);
+        if (head_wait > 8'd1) assert (u_dut.u_head.head_passed);
       end
       if (head_moving && head_state != H_IDLE) begin
-        assert (8'(head_wait) + 8'(cycles_left) <= 8'(HEAD_BOUND));
+        assert (9'(head_wait) + 9'(cycles_left) <= 9'(HEAD_BOUND));
       end
     end
   end
@@ -404,7 +413,7 @@ module bza_gc_erase_head_formal (
   always @(*) begin
     if (rst_n && started) begin
       assume (!cr_frozen);
-      assume (!tb_er_ready || tb_wait == 3'd2);
+      assume (!tb_er_ready || tb_wait == 5'(TABLE_WAIT));
       assume (tb_er_rsp_count_low != 2'd0);
       assume (rel_take == '0);
       assume (&cr_head_seq_low);
@@ -416,7 +425,7 @@ module bza_gc_erase_head_formal (
   // Reach the longest wait
   always @(*) begin
     if (rst_n && started) begin
-      cover (head_wait == 7'(HEAD_BOUND - 2));
+      cover (head_wait == 8'(HEAD_BOUND - 2));
     end
   end
 

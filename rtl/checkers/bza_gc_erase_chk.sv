@@ -74,11 +74,18 @@ module bza_gc_erase_chk (
     fail_pending,
     send_fail,
     free_full_drop,
-    full_ready
+    full_ready,
+    tb_free_push_valid,
+    tb_free_push_sb,
+    er_err_code,
+    er_err_info,
+    free_req
 );
 
   `include "bza_gc_params.vh"
   `include "bza_gc_defs.vh"
+
+  parameter integer SBS = BZA_GC_SBS;
 
   localparam integer SH = BZA_GC_SHARDS;
   localparam integer SEQ_W = BZA_GC_SEQ_W;
@@ -174,6 +181,11 @@ module bza_gc_erase_chk (
   input logic send_fail;
   input logic free_full_drop;
   input logic full_ready;
+  input logic tb_free_push_valid;
+  input logic [SB_W-1:0] tb_free_push_sb;
+  input logic [BZA_GC_ERR_W-1:0] er_err_code;
+  input logic [BZA_GC_INFO_W-1:0] er_err_info;
+  input logic free_req;
 
   // The checker samples rst_n on the clock to check reset behaviour
   /* verilator lint_off SYNCASYNCNET */
@@ -344,6 +356,11 @@ module bza_gc_erase_chk (
       end
     end
   end
+
+  // The table wait bound leaves out RETIRE, which this unit never sends
+  op_not_retire :
+  assert property (@(posedge clk) disable iff (!rst_n) !er_tb_valid || er_tb_op != BZA_GC_OP_RETIRE)
+  else $error("erase control sent a RETIRE");
 
   // Slot bookkeeping
   // The checker keeps its own in-flight count and answer balance for each
@@ -718,30 +735,44 @@ module bza_gc_erase_chk (
   // most one request of each of the three other requesters before its count
   // read, and as long again for its STUCK request when the count is not 0. A
   // request that waits longer restarts the count, because the bound rests on
-  // that rule.
+  // that rule. The light bound takes a table that is nearly idle. The loaded
+  // bound takes the 23 cycles that the table is proved to keep within after
+  // its sweep, whatever its other sources do.
   localparam int TABLE_WAIT = 2;
   localparam int TURN = 1 + TABLE_WAIT + 3 + 1;
   localparam int HEAD_BOUND = 2 + 8 * TURN + 1;
+  localparam int TABLE_WAIT_LOADED = 23;
+  localparam int TURN_LOADED = 1 + TABLE_WAIT_LOADED + 3 + 1;
+  localparam int HEAD_BOUND_LOADED = 2 + 8 * TURN_LOADED + 1;
 
-  logic [2:0] tb_wait;
+  logic [4:0] tb_wait;
   logic [6:0] head_wait;
+  logic [7:0] head_wait_loaded;
 
-  wire head_moving = conditions && !cr_frozen && !fence_req && !reread_zero && !wq_pop &&
-      tb_wait <= 3'(TABLE_WAIT);
+  wire head_held = conditions && !cr_frozen && !fence_req && !reread_zero && !wq_pop;
+  wire head_moving = head_held && tb_wait <= 5'(TABLE_WAIT);
+  wire head_moving_loaded = head_held && tb_wait <= 5'(TABLE_WAIT_LOADED);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tb_wait   <= 3'd0;
+      tb_wait <= 5'd0;
       head_wait <= 7'd0;
+      head_wait_loaded <= 8'd0;
     end else begin
-      tb_wait   <= (er_tb_valid && !tb_er_ready && tb_wait != 3'd7) ? tb_wait + 3'd1 : 3'd0;
+      tb_wait <= (er_tb_valid && !tb_er_ready && tb_wait != 5'd31) ? tb_wait + 5'd1 : 5'd0;
       head_wait <= head_moving ? head_wait + 7'd1 : 7'd0;
+      head_wait_loaded <= !head_moving_loaded ? 8'd0 :
+          (head_wait_loaded == 8'd255) ? head_wait_loaded : head_wait_loaded + 8'd1;
     end
   end
 
   head_reaches_fence :
   assert property (@(posedge clk) disable iff (!rst_n) head_wait <= 7'(HEAD_BOUND))
   else $error("erase-wait head held %0d cycles with its conditions met", head_wait);
+
+  head_reaches_fence_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n) head_wait_loaded <= 8'(HEAD_BOUND_LOADED))
+  else $error("erase-wait head held %0d cycles under a loaded table", head_wait_loaded);
 
   one_erase :
   assert property (@(posedge clk) disable iff (!rst_n) !(er_fl_valid && erase_open))
@@ -765,6 +796,137 @@ module bza_gc_erase_chk (
   full_kept :
   assert property (@(posedge clk) disable iff (!rst_n) !free_full_drop || full_ready)
   else $error("FREE_FIFO_FULL error lost");
+
+  // STUCK and ERASE_FAIL each come at least five cycles apart
+  // Both follow a table answer or an ERASE completion, and the log proof of
+  // the dropped free pushes takes them as inputs under this rule.
+  logic [2:0] since_stuck;
+  logic [2:0] since_fail;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_stuck <= 3'd7;
+      since_fail  <= 3'd7;
+    end else begin
+      since_stuck <= stuck_any ? 3'd0 : (since_stuck == 3'd7) ? since_stuck : since_stuck + 3'd1;
+      since_fail  <= head_erase_fail ? 3'd0 : (since_fail == 3'd7) ? since_fail : since_fail + 3'd1;
+    end
+  end
+
+  stuck_spaced :
+  assert property (@(posedge clk) disable iff (!rst_n) !stuck_any || since_stuck >= 3'd4)
+  else $error("two STUCK outcomes within five cycles");
+
+  fail_spaced :
+  assert property (@(posedge clk) disable iff (!rst_n) !head_erase_fail || since_fail >= 3'd4)
+  else $error("two ERASE_FAIL outcomes within five cycles");
+
+  // Own copy of the free FIFO
+  // The head leaves the FIFO in the cycle before the free output raises its
+  // open request, so the copy runs one cycle behind and checks each push of
+  // the cycle before against the fill of that cycle.
+  localparam integer FREE_FILL_W = $clog2(SBS + 1);
+  localparam integer FREE_PTR_W = (SBS > 1) ? $clog2(SBS) : 1;
+  localparam logic [FREE_FILL_W-1:0] FREE_LIMIT = FREE_FILL_W'(SBS);
+  localparam logic [FREE_PTR_W-1:0] FREE_LAST = FREE_PTR_W'(SBS - 1);
+
+  logic [SBS-1:0][SB_W-1:0] free_copy;
+  logic [FREE_PTR_W-1:0] free_head;
+  logic [FREE_PTR_W-1:0] free_tail;
+  logic [FREE_FILL_W-1:0] free_fill;
+  logic [SB_W-1:0] free_taken_sb;
+  logic push_d1;
+  logic [SB_W-1:0] push_sb_d1;
+  logic drop_d1;
+  logic free_req_d1;
+
+  wire free_pop_d1 = free_req && !free_req_d1;
+  wire free_full_d1 = (free_fill == FREE_LIMIT);
+  wire free_kept_d1 = push_d1 && !free_full_d1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_head <= '0;
+      free_tail <= '0;
+      free_fill <= '0;
+      push_d1 <= 1'b0;
+      drop_d1 <= 1'b0;
+      free_req_d1 <= 1'b0;
+    end else begin
+      push_d1 <= tb_free_push_valid;
+      push_sb_d1 <= tb_free_push_sb;
+      drop_d1 <= free_full_drop;
+      free_req_d1 <= free_req;
+      if (free_kept_d1) begin
+        free_copy[free_tail] <= push_sb_d1;
+        free_tail <= (free_tail == FREE_LAST) ? '0 : free_tail + 1'b1;
+      end
+      if (free_pop_d1) begin
+        free_taken_sb <= free_copy[free_head];
+        free_head <= (free_head == FREE_LAST) ? '0 : free_head + 1'b1;
+      end
+      free_fill <= free_fill + FREE_FILL_W'(free_kept_d1) - FREE_FILL_W'(free_pop_d1);
+    end
+  end
+
+  // A push is dropped exactly when the FIFO holds SBS superblocks
+  full_drop_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_d1 == (push_d1 && free_full_d1))
+  else $error("free push dropped with the FIFO not full, or kept with it full");
+
+  free_pop_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !free_pop_d1 || free_fill != '0)
+  else $error("free FIFO head taken while the FIFO is empty");
+
+  // Opens and offers follow the pushes kept
+  free_open_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(er_tb_valid && er_tb_expect == (8'd1 << BZA_GC_FREE)) || er_tb_sb == free_taken_sb)
+  else $error("free output opens %0d out of FIFO order", er_tb_sb);
+
+  free_offer_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !free_valid || free_sb == free_taken_sb)
+  else $error("free output offers %0d out of FIFO order", free_sb);
+
+  // FREE_FIFO_FULL for every dropped push, in order
+  // The copy of the drops is deeper than the unit's queue, so a lost entry
+  // shows as a log out of order or a late one.
+  localparam int DROP_DEPTH = 8;
+  localparam logic [2:0] FULL_LOG_WAIT = 3'd4;
+
+  logic [DROP_DEPTH-1:0][SB_W-1:0] drop_copy;
+  logic [2:0] drop_head;
+  logic [3:0] drop_count;
+  logic [2:0] drop_wait;
+
+  wire full_logged = er_err_valid && er_err_code == BZA_GC_E_FREE_FIFO_FULL;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_head  <= '0;
+      drop_count <= '0;
+      drop_wait  <= '0;
+    end else begin
+      if (free_full_drop) begin
+        drop_copy[drop_head+drop_count[2:0]] <= tb_free_push_sb;
+      end
+      if (full_logged) begin
+        drop_head <= drop_head + 3'd1;
+      end
+      drop_count <= drop_count + 4'(free_full_drop) - 4'(full_logged);
+      drop_wait <= (full_logged || drop_count == '0 || drop_wait == 3'd7) ? 3'd0 : drop_wait + 3'd1;
+    end
+  end
+
+  full_logged_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !full_logged || (drop_count != '0 && er_err_info == BZA_GC_INFO_W'(drop_copy[drop_head])))
+  else $error("FREE_FIFO_FULL logged for %0d with no such push dropped", er_err_info);
+
+  full_logged_soon :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drop_wait < FULL_LOG_WAIT && drop_count < 4'(DROP_DEPTH))
+  else $error("dropped free push waits %0d cycles for its FREE_FIFO_FULL", drop_wait);
 
   // Coverage
   c_two_victims :
@@ -794,4 +956,4 @@ module bza_gc_erase_chk (
 
 endmodule
 
-bind bza_gc_erase bza_gc_erase_chk u_erase_chk (.*);
+bind bza_gc_erase bza_gc_erase_chk #(.SBS(SBS)) u_erase_chk (.*);

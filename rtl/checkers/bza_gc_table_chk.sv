@@ -454,6 +454,31 @@ module bza_gc_table_chk (
   cover property (@(posedge clk) disable iff (!rst_n)
       upd_pick && last_picked && pick_sb == last_pick_sb && pick_client != 4'd0);
 
+  // Erase control served within its bound
+  // Counts the cycles that a request of the erase control waits after the
+  // sweep. The erase control never sends RETIRE, which would also wait for
+  // room in the bad-page FIFO.
+  localparam logic [4:0] ER_WAIT_LIMIT = 5'd23;
+
+  logic [4:0] er_wait;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      er_wait <= 5'd0;
+    end else if (tb_init_done && er_tb_valid && !tb_er_ready && er_tb_op != BZA_GC_OP_RETIRE) begin
+      er_wait <= (er_wait == 5'd31) ? er_wait : er_wait + 5'd1;
+    end else begin
+      er_wait <= 5'd0;
+    end
+  end
+
+  er_taken_within :
+  assert property (@(posedge clk) disable iff (!rst_n) er_wait <= ER_WAIT_LIMIT)
+  else $error("erase control request waits %0d cycles", er_wait);
+
+  c_er_wait_long :
+  cover property (@(posedge clk) disable iff (!rst_n) er_wait > 5'd2);
+
 `ifndef FORMAL
 
   // Quiet in reset
