@@ -29,9 +29,9 @@ SYNTH_SUMMARY = \
 	  $(1)/endpoints.txt
 
 # Choose the testbench simulator
-# The team simulator takes Verilator's options and C++ harnesses. Give
-# TEST_SIMULATOR=verilator to build the tests with Verilator instead, which
-# coverage needs.
+# The team simulator takes Verilator's options and C++ harnesses, and make test
+# and make mutants build every test with it. Give TEST_SIMULATOR=verilator to
+# build the tests with Verilator instead, which coverage needs.
 TEST_SIMULATOR ?= team
 ifeq ($(TEST_SIMULATOR),team)
 VERILATE_COMMAND = poppy verilate
