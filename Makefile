@@ -214,6 +214,7 @@ lint-rr:
 
 # Run the top-level testbench and the unit tests
 # A missing script is a failure, because a check that cannot run has not passed.
+# The unit tests build with the testbench simulator, as the top-level tests do.
 test:
 	@status=0; \
 	units=$$(ls -d dv/unit/*/ 2>/dev/null); \
@@ -229,7 +230,7 @@ test:
 	    echo "test: $$script is missing or not executable" > $(BUILD)/unit/$$unit.log; \
 	    echo 1 > $(BUILD)/unit/$$unit.rc; \
 	  else \
-	    ( $$script $(BUILD)/unit/$$unit > $(BUILD)/unit/$$unit.log 2>&1; \
+	    ( VERILATE="$(VERILATE_COMMAND)" $$script $(BUILD)/unit/$$unit > $(BUILD)/unit/$$unit.log 2>&1; \
 	      echo $$? > $(BUILD)/unit/$$unit.rc ) & \
 	  fi; \
 	done; \
@@ -425,9 +426,10 @@ coverage:
 	exit $$status
 
 # Run the mutants of the mutant table against their tests
+# The tests build with the testbench simulator, as in make test.
 mutants:
 	@test -x dv/mutants/run.sh || { echo "mutants: dv/mutants/run.sh is missing"; exit 1; }
-	dv/mutants/run.sh $(BUILD)/mutants
+	VERILATE="$(VERILATE_COMMAND)" dv/mutants/run.sh $(BUILD)/mutants
 
 # Run the formal proofs
 formal:

@@ -20,6 +20,7 @@ limit=${MUTANT_TIMEOUT:-900}
 build_jobs=${MUTANT_BUILD_JOBS:-2}
 # Keep each copy and its build only when asked, because 109 of them fill a disk
 keep=${MUTANT_KEEP:-0}
+verilate=${VERILATE:-verilator}
 
 # Read the table
 declare -A file line class old new test arguments waiver
@@ -38,6 +39,7 @@ if [ $# -gt 0 ]; then
 fi
 mapfile -t tests < <(for id in "${ids[@]}"; do echo "${test[$id]}"; done | sort -u)
 echo "mutants: ${#ids[@]} mutants and ${#tests[@]} unmutated tests, $jobs at a time, $limit s each"
+echo "mutants: building with $verilate"
 
 # Copy the tree without build products
 copy_tree() {
@@ -52,18 +54,24 @@ test_name() {
 }
 
 # Run one test script from a copy
-# A build failure is told apart from a failing test by the compiler's exit
-# messages, because every unit script exits 1 for both.
+# Every test script exits 1 for a build failure and a failing test alike, so
+# the script builds through verilate.sh, which records each failed build.
+# Verilator's and make's exit messages are also taken as a failed build.
 run_test() {
   local tree=$1 script=$2 args=$3 out=$4 log=$5
+  local record="$log.build"
   local extra=()
   [ "$args" != "-" ] && read -r -a extra <<<"$args"
-  JOBS=$build_jobs timeout --kill-after=10 "$limit" "$tree/$script" "$out" "${extra[@]}" >"$log" 2>&1
+  rm -f "$record"
+  JOBS=$build_jobs VERILATE="$here/verilate.sh" MUTANT_VERILATE="$verilate" MUTANT_BUILD_RECORD="$record" \
+    timeout --kill-after=10 "$limit" "$tree/$script" "$out" "${extra[@]}" >"$log" 2>&1
   local code=$?
-  if [ $code -eq 0 ]; then
-    echo pass
-  elif [ $code -eq 124 ] || [ $code -eq 137 ]; then
+  if [ $code -eq 124 ] || [ $code -eq 137 ]; then
     echo timeout
+  elif [ -s "$record" ]; then
+    echo "no build"
+  elif [ $code -eq 0 ]; then
+    echo pass
   elif grep -Eq '%Error: Exiting due to|make(\[[0-9]+\])?: \*\*\*' "$log"; then
     echo "no build"
   else

@@ -4,10 +4,11 @@ set -e
 build=${1:-build/unit/apply}
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
+verilate=${VERILATE:-verilator}
 jobs=${JOBS:-8}
 mkdir -p "$build"
-echo "apply: building"
-verilator --cc --exe --build --assert --x-assign unique --x-initial unique \
+echo "apply: building with $verilate"
+$verilate --cc --exe --build --assert --x-assign unique --x-initial unique \
   -Wno-fatal --Mdir "$build/obj" -j "$jobs" -CFLAGS -O2 \
   "$root/rtl/lint/bza_awc.vlt" -I"$root/rtl/include" \
   "$root/rtl/bza_apply.v" "$root/rtl/bza_ap_issue.v" "$root/rtl/bza_ap_history.v" \

@@ -4,10 +4,11 @@ set -e
 build=${1:-build/unit/axi_port}
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
+verilate=${VERILATE:-verilator}
 jobs=${JOBS:-4}
 mkdir -p "$build"
-echo "axi_port: building"
-verilator --cc --exe --build --assert --x-assign unique --x-initial unique \
+echo "axi_port: building with $verilate"
+$verilate --cc --exe --build --assert --x-assign unique --x-initial unique \
   -Wno-fatal --Mdir "$build/obj" -j "$jobs" \
   "$root/rtl/lint/bza_awc.vlt" -I"$root/rtl/include" -CFLAGS "-I$root/dv/model" \
   "$root/rtl/bza_axi_port.v" "$root/rtl/bza_fifo.v" "$root/rtl/bza_reg_slice.v" \

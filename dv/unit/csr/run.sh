@@ -4,10 +4,11 @@ set -e
 build=${1:-build/unit/csr}
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
+verilate=${VERILATE:-verilator}
 jobs=${JOBS:-4}
 mkdir -p "$build"
-echo "csr: building"
-verilator --cc --exe --build --assert --x-assign unique --x-initial unique \
+echo "csr: building with $verilate"
+$verilate --cc --exe --build --assert --x-assign unique --x-initial unique \
   -Wno-fatal --Mdir "$build/obj" -j "$jobs" \
   "$root/rtl/lint/bza_awc.vlt" -I"$root/rtl/include" -CFLAGS "-I$root/dv/model -I$root/sw" \
   "$root/rtl/bza_csr.v" "$root/rtl/bza_csr_errlog.v" "$root/rtl/bza_fifo.v" "$root/rtl/checkers/bza_csr_chk.sv" \

@@ -4,10 +4,11 @@ set -e
 build=${1:-build/unit/gc_csr}
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
+verilate=${VERILATE:-verilator}
 jobs=${JOBS:-2}
 mkdir -p "$build"
-echo "gc_csr: building"
-verilator --cc --exe --build --assert --x-assign unique --x-initial unique \
+echo "gc_csr: building with $verilate"
+$verilate --cc --exe --build --assert --x-assign unique --x-initial unique \
   -Wno-fatal --Mdir "$build/obj" -j "$jobs" \
   "$root/rtl/lint/bza_gc.vlt" -I"$root/rtl/include" -CFLAGS "-I$root/dv/model -I$root/sw" \
   "$root/rtl/bza_gc_csr.v" "$root/rtl/bza_gc_csr_errlog.v" "$root/rtl/bza_gc_csr_power.v" \

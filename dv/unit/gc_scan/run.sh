@@ -4,10 +4,11 @@ set -e
 build=${1:-build/unit/gc_scan}
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
+verilate=${VERILATE:-verilator}
 jobs=${JOBS:-2}
 mkdir -p "$build"
-echo "gc_scan: building"
-verilator --cc --exe --build --assert --x-assign unique --x-initial unique \
+echo "gc_scan: building with $verilate"
+$verilate --cc --exe --build --assert --x-assign unique --x-initial unique \
   -Wno-fatal --Mdir "$build/obj" -j "$jobs" \
   "$root/rtl/lint/bza_gc.vlt" -I"$root/rtl/include" -CFLAGS "-O2 -I$root/dv/model" \
   "$here/bza_gc_scan_bench.v" "$root/rtl/bza_gc_scan.v" "$root/rtl/bza_gc_axi_rd.v" \

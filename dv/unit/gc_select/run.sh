@@ -4,12 +4,13 @@ set -e
 build=${1:-build/unit/gc_select}
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
+verilate=${VERILATE:-verilator}
 jobs=${JOBS:-2}
 mkdir -p "$build"
 status=0
 for size in 4096 64; do
-  echo "gc_select: building SBS=$size"
-  verilator --cc --exe --build --assert --x-assign unique --x-initial unique \
+  echo "gc_select: building SBS=$size with $verilate"
+  $verilate --cc --exe --build --assert --x-assign unique --x-initial unique \
     -Wno-fatal --Mdir "$build/sbs$size" -j "$jobs" -GSBS="$size" \
     "$root/rtl/lint/bza_gc.vlt" -I"$root/rtl/include" \
     -CFLAGS "-O2 -I$root/dv/model -DSBS=$size" \

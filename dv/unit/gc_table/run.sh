@@ -4,6 +4,7 @@ set -e
 build=${1:-build/unit/gc_table}
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
+verilate=${VERILATE:-verilator}
 jobs=${JOBS:-2}
 mkdir -p "$build"
 status=0
@@ -11,8 +12,8 @@ status=0
 # Build one table size with its checker bound
 build_size() {
   size=$1
-  echo "gc_table: building SBS=$size"
-  verilator --cc --exe --build --assert --x-assign unique --x-initial unique \
+  echo "gc_table: building SBS=$size with $verilate"
+  $verilate --cc --exe --build --assert --x-assign unique --x-initial unique \
     --public-flat-rw -Wno-fatal --Mdir "$build/sbs$size" -j "$jobs" -GSBS="$size" \
     "$root/rtl/lint/bza_gc.vlt" -I"$root/rtl/include" \
     -CFLAGS "-O2 -I$root/dv/model -DSBS=$size" \

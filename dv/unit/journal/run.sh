@@ -6,6 +6,7 @@ set -eu
 build=${1:-build/unit/journal}
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
+verilate=${VERILATE:-verilator}
 jobs=${JOBS:-$(nproc 2>/dev/null || echo 4)}
 mkdir -p "$build"
 
@@ -13,13 +14,13 @@ common="--cc --exe --build -j $jobs --assert --x-assign unique --x-initial uniqu
   $root/rtl/lint/bza_awc.vlt -I$root/rtl/include"
 cflags="-O2 -std=c++17 -I$root/dv/model"
 
-echo "journal: building the CRC testbench"
-verilator $common --Mdir "$build/crc" --top-module bza_crc32c -CFLAGS "$cflags" \
+echo "journal: building the CRC testbench with $verilate"
+$verilate $common --Mdir "$build/crc" --top-module bza_crc32c -CFLAGS "$cflags" \
   "$root/rtl/bza_crc32c.v" "$here/crc_tb.cpp" -o crc_tb >"$build/crc.log" 2>&1 ||
   { cat "$build/crc.log"; exit 1; }
 
-echo "journal: building the journal testbench"
-verilator $common --Mdir "$build/journal" --top-module tb_journal_unit -CFLAGS "$cflags" \
+echo "journal: building the journal testbench with $verilate"
+$verilate $common --Mdir "$build/journal" --top-module tb_journal_unit -CFLAGS "$cflags" \
   "$here/tb_journal_unit.sv" "$root/rtl/bza_commit_seq.v" "$root/rtl/bza_cs_gc.v" \
   "$root/rtl/bza_journal_wr.v" "$root/rtl/bza_jw_build.v" "$root/rtl/bza_jw_release.v" "$root/rtl/bza_crc32c.v" "$root/rtl/bza_fifo.v" "$root/rtl/bza_ram_1r1w.v" \
   "$root/rtl/checkers/bza_commit_seq_chk.sv" "$root/rtl/checkers/bza_journal_wr_chk.sv" \

@@ -4,10 +4,11 @@ set -e
 build=${1:-build/unit/l2p_read}
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
+verilate=${VERILATE:-verilator}
 jobs=${JOBS:-4}
 mkdir -p "$build"
-echo "l2p_read: building"
-verilator --cc --exe --build --assert --x-assign unique --x-initial unique \
+echo "l2p_read: building with $verilate"
+$verilate --cc --exe --build --assert --x-assign unique --x-initial unique \
   -Wno-fatal --Mdir "$build/obj" -j "$jobs" \
   "$root/rtl/lint/bza_awc.vlt" -I"$root/rtl/include" -CFLAGS "-I$root/dv/model" \
   "$root/rtl/bza_l2p_read.v" "$root/rtl/bza_fifo.v" "$root/rtl/bza_ram_1r1w.v" "$root/rtl/checkers/bza_l2p_read_chk.sv" \

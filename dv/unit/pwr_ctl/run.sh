@@ -4,10 +4,11 @@ set -e
 build=${1:-build/unit/pwr_ctl}
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
+verilate=${VERILATE:-verilator}
 jobs=${JOBS:-4}
 mkdir -p "$build"
-echo "pwr_ctl: building"
-verilator --cc --exe --build --assert --x-assign unique --x-initial unique \
+echo "pwr_ctl: building with $verilate"
+$verilate --cc --exe --build --assert --x-assign unique --x-initial unique \
   -Wno-fatal --Mdir "$build/obj" -j "$jobs" \
   "$root/rtl/lint/bza_awc.vlt" -I"$root/rtl/include" -CFLAGS "-I$root/dv/model" \
   "$root/rtl/bza_pwr_ctl.v" "$root/rtl/bza_sync.v" "$root/rtl/checkers/bza_pwr_ctl_chk.sv" \

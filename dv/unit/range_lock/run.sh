@@ -7,13 +7,14 @@ build=${1:?usage: run.sh BUILD_DIR [CYCLES]}
 cycles=${2:-40000}
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
+verilate=${VERILATE:-verilator}
 jobs=${JOBS:-$(nproc 2>/dev/null || echo 4)}
 
 for slots in 64 4; do
   out="$build/slots$slots"
-  echo "== building range lock testbench, $slots slots"
+  echo "== building range lock testbench with $verilate, $slots slots"
   mkdir -p "$out"
-  verilator --cc --exe --build -j "$jobs" \
+  $verilate --cc --exe --build -j "$jobs" \
     --top-module bza_range_lock -GSLOTS="$slots" \
     --assert --x-initial unique --x-assign unique \
     -I"$root/rtl/include" \

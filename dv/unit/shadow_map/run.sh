@@ -7,6 +7,7 @@ build=${1:?usage: run.sh BUILD_DIR [SEEDS]}
 seeds=${2:-"1 2"}
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
+verilate=${VERILATE:-verilator}
 rtl="$root/rtl"
 jobs=${JOBS:-$(nproc 2>/dev/null || echo 4)}
 
@@ -16,9 +17,9 @@ build_tb() {
   top=$2
   shift 2
   out="$build/$name"
-  echo "== building $name"
+  echo "== building $name with $verilate"
   mkdir -p "$out"
-  verilator --cc --exe --build -j "$jobs" \
+  $verilate --cc --exe --build -j "$jobs" \
     --top-module "$top" \
     --assert --x-initial unique --x-assign unique \
     -I"$rtl/include" \
