@@ -14,6 +14,7 @@ The erase-safety protocol was then model-checked in Murphi against one shard
 (``dv/protocol/bza_gc_erase.m``, see its README). Rows M-1 to M-5 are what
 that model found beyond the review. Each counterexample is a directed test.
 Row GC-6 was found later, with the four-shard system test.
+Row GC-7 was found later by a bounded proof of the mover.
 
 ==== ==================================================== ======== ====================================================== ================================
 Id   Failing case                                         Severity Fix                                                    Covered by
@@ -65,6 +66,14 @@ GC-6 The collector is reset alone while the flash         high     A collector s
      still being programmed, and an old ERASE completion           ENABLE, FORCE or RECOUNT. A remap still in a shard
      frees a superblock that was not erased.                       meets a reused GC tag the same way, and no register
                                                                    shows it (known issue).
+GC-7 A completion or remap answer with no command or      high     The mover judges each record as it enters its queue,   ``bza_gc_move strays`` proof,
+     request behind it waits in the mover's two-entry              against one flag per entry that is set when the flash  the strays run of the
+     queue while its entry moves on. The mover judged              port takes the COPY or the shard takes the remap       ``gc_move`` unit test,
+     the tag only when the record left the queue, so a             request, and the verdict travels with the record.      ``gc_strays 194`` and ``195``
+     PASS queued while its entry waited for its
+     destination was taken as the COPY's completion, and
+     a remap was sent for a destination that was never
+     programmed.
 ==== ==================================================== ======== ====================================================== ================================
 
 Three more cases came out of the block's own tests and are fixed in the

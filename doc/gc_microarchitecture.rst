@@ -402,6 +402,8 @@ Field                Storage    Written
 state                flops      allocation, grant, completion, answer
 shard, victim slot   flops      allocation
 failure count        flops      allocation (cleared), each retried failure
+two arrival flags    flops      COPY or remap request taken, known record
+                                arrived
 source PPA           RAM lane   allocation
 local LPN            RAM lane   allocation
 destination PPA      RAM lane   each grant
@@ -436,13 +438,24 @@ Completions and answers
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 Flash completions and the answers of each shard enter queues of two, whose
-readies come from their own fill. Stage 0 takes one record per cycle, round
-robin over the five queues. It checks the tag against the entry state, and a
-known record that needs a remap request or a table request is taken only if
-the queue it will push has room after the push already in stage 1. A record
-whose tag is in stage 1 waits one cycle, so that it sees that entry's new
-state. Stage 0 also reads the entry's addresses, which stage 1 uses to build
-the request and the error detail.
+readies come from their own fill. A record's tag is judged in the cycle the
+record enters its queue, and the verdict is stored with it. A completion is
+known only if the flash port (``fl_mv_ready``) has taken the entry's COPY and
+no known completion has arrived since, and an answer only if the entry's own
+shard has taken its remap request and no known answer has arrived since. One
+flag per entry for each kind is set at that handshake and cleared when the
+known record arrives. A stray that waits in a queue while its entry moves on
+therefore stays unknown. Stage 0 takes one record per cycle, round robin over
+the five queues. It acts on a record only if it arrived known. The entry of
+such a record still waits for it, which the mover proof shows, so the entry
+state is not read on this path, which feeds the entry RAM's read address. A
+completion also takes its entry's shard into the queue as it arrives, so the
+room check of the shard's request queue needs no lookup by tag at the pop. A
+known record that needs a remap request
+or a table request is taken only if the queue it will push has room after the
+push already in stage 1. A record whose tag is in stage 1 waits one cycle, so
+that it sees that entry's new state. Stage 0 also reads the entry's addresses,
+which stage 1 uses to build the request and the error detail.
 
 =======================  ===================================================
 Record in stage 1        Action
@@ -493,10 +506,15 @@ Verification
 
 The checker ``bza_gc_move_chk`` keeps a shadow of every entry, follows each
 destination from its grant until it leaves, and checks the table requests
-against its own queue of expected requests. The unit test in
-``dv/unit/gc_move`` keeps its own model of the entries and drives every port
-with gaps, backpressure, injected copy failures, unknown tags, freezes and
-resets under traffic.
+against its own queue of expected requests. It judges every completion and
+answer on arrival from the port handshakes and checks the verdict that
+stage 1 acts on. The unit test in ``dv/unit/gc_move`` keeps its own model of
+the entries and drives every port with gaps, backpressure, injected copy
+failures, unknown tags, freezes and resets under traffic. Its strays run sends
+a PASS completion for entry 0 at each cycle from three before to three after
+its grant, with the COPY taken at once or held six cycles, and a LANDED answer
+at each cycle from three before to six after the entry's completion while its
+remap request is held.
 
 ==========================  ==========  ===========  =========================
 Run                         INFLIGHT    Seeds        Result
@@ -507,6 +525,7 @@ Random traffic,             256         1, 2, 3      passed
 200,000 cycles each
 Random traffic,             8           4, 5, 6      passed
 200,000 cycles each
+Strays, 24 cases            256, 8      1            passed
 ==========================  ==========  ===========  =========================
 
 The rate run uses copies of 2,000 cycles and answers within 200 cycles, and

@@ -150,6 +150,11 @@ Test                              Case
                                   lane flows
 ``gc_recount_behind_victims``     a recount asked for during one victim,
                                   still waiting when the next victim starts
+``gc_strays``                     PASS completions for entries whose COPYs
+                                  the flash port has not taken, and LANDED
+                                  answers for a request not yet taken and for
+                                  an entry still copying, each logged with no
+                                  remap
 ``gc_awc_collect``                the collector with a real Bzura-AWC as shard
                                   0, through the collection of superblocks it
                                   wrote, on six seeds
@@ -279,16 +284,16 @@ enable of the free FIFO's RAM, which is tied high.
 =============================  ==========  =====================================
 Measure                        Required    Last run
 =============================  ==========  =====================================
-Lines of the collector's RTL   90%         100.0% (1,500 of 1,500)
-Branches                       90%         99.9% (1,123 of 1,124)
+Lines of the collector's RTL   90%         100.0% (1,506 of 1,506)
+Branches                       90%         99.9% (1,157 of 1,158)
 Points excluded                            5, each with its reason
 Cover points reached           9 of 9      9 of 9, fewest hits 7 (``c_stuck``)
-Other cover properties                     75 of 76
-Tests                          all pass    84 of 84
+Other cover properties                     77 of 78
+Tests                          all pass    86 of 86
 =============================  ==========  =====================================
 
-The last run, on the RTL of release 1.0.1, took 2 minutes 10 seconds with
-three jobs, build included.
+The last run was on the final RTL of release 1.0.1, with three jobs
+(``dv/gc_tb/coverage.sh``).
 
 One branch is left, in the settle timer of ``bza_gc_erase_slot``. It is
 the last read gap reached while the slot's previous count read still waits

@@ -74,12 +74,6 @@ module bza_gc_move (
   localparam integer PPA_W = BZA_GC_PPA_W;
   localparam integer TAG_W = BZA_GC_RTAG_W;
 
-  // Entry states
-  localparam [1:0] ENT_FREE = 2'd0;
-  localparam [1:0] ENT_WAIT_DEST = 2'd1;
-  localparam [1:0] ENT_COPYING = 2'd2;
-  localparam [1:0] ENT_REMAPPING = 2'd3;
-
   // RAM lanes: destination, source, LPN
   localparam integer RAM_LANES = 3;
   localparam integer RAM_W = RAM_LANES * PPA_W;
@@ -162,7 +156,6 @@ module bza_gc_move (
   integer source_index;
 
   // Entry state in flops
-  reg [1:0] ent_state[0:INFLIGHT-1];
   reg [BZA_GC_SHARD_W-1:0] ent_shard[0:INFLIGHT-1];
   reg ent_slot[0:INFLIGHT-1];
   reg [BZA_GC_RETRY_W-1:0] ent_fails[0:INFLIGHT-1];
@@ -263,24 +256,35 @@ module bza_gc_move (
 
   // Completion and answer queues
   // The readies come from the queues' own fill, so no ready depends on the
-  // valid of its interface.
+  // valid of its interface. Each record carries the verdict taken as it
+  // arrived, so a stray that waits while its entry moves on stays a stray.
+  // A completion also carries its entry's shard, which keeps the shard
+  // lookup off the path from the queue head to the entry RAM address.
+  reg [INFLIGHT-1:0] cpl_due;
+  reg [INFLIGHT-1:0] ans_due;
+  wire cpl_in_known;
+  wire cpl_head_known;
+  wire [BZA_GC_SHARD_W-1:0] cpl_in_shard;
+  wire [BZA_GC_SHARD_W-1:0] cpl_head_shard;
+  wire [SH-1:0] ans_in_known;
+  wire [SH-1:0] ans_head_known;
   wire cpl_out_valid;
   wire [1:0] cpl_count;
   wire cpl_pop;
   wire [CPL_W-1:0] cpl_head;
 
   bza_fifo #(
-      .WIDTH(CPL_W),
+      .WIDTH(CPL_W + 1 + BZA_GC_SHARD_W),
       .DEPTH(2)
   ) u_cpl_queue (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(fl_mv_cpl_valid),
       .in_ready(mv_fl_cpl_ready),
-      .in_data({fl_mv_cpl_tag, fl_mv_cpl_status}),
+      .in_data({cpl_in_known, cpl_in_shard, fl_mv_cpl_tag, fl_mv_cpl_status}),
       .out_valid(cpl_out_valid),
       .out_ready(cpl_pop),
-      .out_data(cpl_head),
+      .out_data({cpl_head_known, cpl_head_shard, cpl_head}),
       .count(cpl_count)
   );
 
@@ -302,17 +306,19 @@ module bza_gc_move (
   generate
     for (lane = 0; lane < SH; lane = lane + 1) begin : g_lane
       bza_fifo #(
-          .WIDTH(ANS_W),
+          .WIDTH(ANS_W + 1),
           .DEPTH(2)
       ) u_ans_queue (
           .clk(clk),
           .rst_n(rst_n),
           .in_valid(remap_rsp_valid[lane]),
           .in_ready(remap_rsp_ready[lane]),
-          .in_data({remap_rsp_tag[lane*TAG_W+:TAG_W], remap_rsp_result[lane*2+:2]}),
+          .in_data({
+            ans_in_known[lane], remap_rsp_tag[lane*TAG_W+:TAG_W], remap_rsp_result[lane*2+:2]
+          }),
           .out_valid(ans_out_valid[lane]),
           .out_ready(ans_pop[lane]),
-          .out_data(ans_head[lane*ANS_W+:ANS_W]),
+          .out_data({ans_head_known[lane], ans_head[lane*ANS_W+:ANS_W]}),
           .count(ans_count[lane*2+:2])
       );
 
@@ -420,9 +426,12 @@ module bza_gc_move (
   endfunction
 
   wire [IDX_W-1:0] cpl_index = cpl_tag[IDX_W-1:0];
-  wire cpl_known = in_range(cpl_tag) && (ent_state[cpl_index] == ENT_COPYING);
+  // Take the verdict of the arrival alone
+  // A known record's entry still waits for it at the pop, which the mover
+  // proof shows, so no entry state is read on the RAM address path.
+  wire cpl_known = cpl_head_known;
   wire cpl_pass = (cpl_status == BZA_GC_FST_PASS);
-  wire [BZA_GC_SHARD_W-1:0] cpl_shard = ent_shard[cpl_index];
+  wire [BZA_GC_SHARD_W-1:0] cpl_shard = cpl_head_shard;
   wire cpl_slot = ent_slot[cpl_index];
 
   // Gather the picked index as a one-hot multiplexer
@@ -446,10 +455,7 @@ module bza_gc_move (
       wire [TAG_W-1:0] ans_tag = ans_head[source*ANS_W+2+:TAG_W];
       wire [1:0] ans_result = ans_head[source*ANS_W+:2];
       wire [IDX_W-1:0] ans_index = ans_tag[IDX_W-1:0];
-      wire ans_known = in_range(
-          ans_tag
-      ) && (ent_state[ans_index] == ENT_REMAPPING) &&
-          (ent_shard[ans_index] == source[BZA_GC_SHARD_W-1:0]);
+      wire ans_known = ans_head_known[source];
       wire ans_needs_table = (ans_result != BZA_GC_LANDED) && (ans_result != BZA_GC_DROPPED);
       assign answer_known[source] = ans_known;
       assign answer_slot[source] = ent_slot[ans_index];
@@ -700,7 +706,6 @@ module bza_gc_move (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (entry = 0; entry < INFLIGHT; entry = entry + 1) begin
-        ent_state[entry] <= ENT_FREE;
         ent_shard[entry] <= {BZA_GC_SHARD_W{1'b0}};
         ent_slot[entry]  <= 1'b0;
         ent_fails[entry] <= {BZA_GC_RETRY_W{1'b0}};
@@ -708,23 +713,12 @@ module bza_gc_move (
       in_use <= {USE_W{1'b0}};
     end else begin
       if (alloc) begin
-        ent_state[free_head] <= ENT_WAIT_DEST;
         ent_shard[free_head] <= sc_mv_shard;
         ent_slot[free_head]  <= sc_mv_slot;
         ent_fails[free_head] <= {BZA_GC_RETRY_W{1'b0}};
       end
-      if (grant_take) begin
-        ent_state[cp_index] <= ENT_COPYING;
-      end
-      if (e1_push_req) begin
-        ent_state[e1_index] <= ENT_REMAPPING;
-      end
       if (e1_retry) begin
-        ent_state[e1_index] <= ENT_WAIT_DEST;
         ent_fails[e1_index] <= ent_fails[e1_index] + 1'b1;
-      end
-      if (e1_free) begin
-        ent_state[e1_index] <= ENT_FREE;
       end
       case ({
         alloc, e1_free
@@ -737,6 +731,53 @@ module bza_gc_move (
   end
 
   assign mv_in_use = {{(BZA_GC_INFLIGHT_W - USE_W) {1'b0}}, in_use};
+
+  // Judge completions and answers at the port
+  // A completion is the entry's own only once its COPY has been taken, and
+  // an answer only once its request has been taken by that shard.
+  wire [IDX_W-1:0] cpl_in_index = fl_mv_cpl_tag[IDX_W-1:0];
+  wire cpl_in_take = fl_mv_cpl_valid && mv_fl_cpl_ready;
+  wire copy_take = mv_fl_valid && fl_mv_ready;
+  wire [IDX_W-1:0] copy_index = out_tag[IDX_W-1:0];
+
+  assign cpl_in_known = in_range(fl_mv_cpl_tag) && cpl_due[cpl_in_index];
+  assign cpl_in_shard = ent_shard[cpl_in_index];
+
+  generate
+    for (source = 0; source < SH; source = source + 1) begin : g_arrival
+      wire [TAG_W-1:0] rsp_tag = remap_rsp_tag[source*TAG_W+:TAG_W];
+      wire [IDX_W-1:0] rsp_index = rsp_tag[IDX_W-1:0];
+      wire rsp_in_range = in_range(rsp_tag);
+      assign ans_in_known[source] = rsp_in_range && ans_due[rsp_index] &&
+          (ent_shard[rsp_index] == source[BZA_GC_SHARD_W-1:0]);
+    end
+  endgenerate
+
+  // Set a flag when the port takes the command, clear it at its own event
+  integer lane_index;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpl_due <= {INFLIGHT{1'b0}};
+      ans_due <= {INFLIGHT{1'b0}};
+    end else begin
+      if (cpl_in_take && cpl_in_known) begin
+        cpl_due[cpl_in_index] <= 1'b0;
+      end
+      if (copy_take) begin
+        cpl_due[copy_index] <= 1'b1;
+      end
+      for (lane_index = 0; lane_index < SH; lane_index = lane_index + 1) begin
+        if (remap_rsp_valid[lane_index] && remap_rsp_ready[lane_index] &&
+            ans_in_known[lane_index]) begin
+          ans_due[remap_rsp_tag[lane_index*TAG_W+:IDX_W]] <= 1'b0;
+        end
+        if (remap_req_valid[lane_index] && remap_req_ready[lane_index]) begin
+          ans_due[remap_req_tag[lane_index*TAG_W+:IDX_W]] <= 1'b1;
+        end
+      end
+    end
+  end
 
   // Victim events
   assign mv_alloc_valid = alloc;

@@ -1,19 +1,25 @@
 [tasks]
 prove
+strays
 cover
 
 [options]
 prove: mode prove
 prove: depth 2
+strays: mode prove
+strays: depth 2
 cover: mode cover
 cover: depth 20
 
 [engines]
 prove: smtbmc bitwuzla
+strays: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang -I include bza_fifo.v bza_ram_1r1w.v bza_gc_out_stage.v bza_gc_move.v bza_gc_move_formal.sv --top bza_gc_move_formal
+prove: read_slang -I include bza_fifo.v bza_ram_1r1w.v bza_gc_out_stage.v bza_gc_move.v bza_gc_move_formal.sv --top bza_gc_move_formal
+strays: read_slang -I include -D STRAYS bza_fifo.v bza_ram_1r1w.v bza_gc_out_stage.v bza_gc_move.v bza_gc_move_formal.sv --top bza_gc_move_formal
+cover: read_slang -I include -D STRAYS bza_fifo.v bza_ram_1r1w.v bza_gc_out_stage.v bza_gc_move.v bza_gc_move_formal.sv --top bza_gc_move_formal
 prep -top bza_gc_move_formal
 
 [files]

@@ -192,8 +192,9 @@ module bza_gc_move_formal (
   end
 
   // Completions and answers come only for commands and requests issued and
-  // not yet answered, or carry a tag outside the table. A stray tag that
-  // names an entry in use cannot be told from its own answer.
+  // not yet answered, or carry a tag outside the table. The strays task
+  // drops this rule, so any tag can come at any time. A stray tag that names
+  // an entry waiting for exactly that event cannot be told from its own.
   logic [INFLIGHT-1:0] copy_open;
   logic [2*INFLIGHT-1:0] remap_open;
 
@@ -219,6 +220,7 @@ module bza_gc_move_formal (
     end
   end
 
+`ifndef STRAYS
   always @(*) begin
     if (fl_mv_cpl_valid && fl_mv_cpl_tag < TAG_W'(INFLIGHT)) begin
       assume (copy_open[fl_mv_cpl_tag[IDX_W-1:0]]);
@@ -226,6 +228,42 @@ module bza_gc_move_formal (
     for (int lane = 0; lane < 2; lane++) begin
       if (remap_rsp_valid[lane] && remap_rsp_tag[lane*TAG_W+:TAG_W] < TAG_W'(INFLIGHT)) begin
         assume (remap_open[lane*INFLIGHT+remap_rsp_tag[lane*TAG_W+:IDX_W]]);
+      end
+    end
+  end
+`endif
+
+  // Judge every completion and answer as it arrives
+  // The verdict is kept beside the queue slot that the event takes, and the
+  // mover must act on the event exactly when the verdict says it is its own.
+  logic cpl_verdict[2];
+  logic ans_verdict[2][2];
+
+  always @(posedge clk) begin
+    if (fl_mv_cpl_valid && mv_fl_cpl_ready) begin
+      cpl_verdict[u_dut.u_cpl_queue.wr_ptr] <= fl_mv_cpl_tag < TAG_W'(INFLIGHT) &&
+          copy_open[fl_mv_cpl_tag[IDX_W-1:0]];
+    end
+    for (int lane = 0; lane < 2; lane++) begin
+      if (remap_rsp_valid[lane] && remap_rsp_ready[lane]) begin
+        ans_verdict[lane][lane == 0 ? u_dut.g_lane[0].u_ans_queue.wr_ptr :
+                                      u_dut.g_lane[1].u_ans_queue.wr_ptr] <=
+            remap_rsp_tag[lane*TAG_W+:TAG_W] < TAG_W'(INFLIGHT) &&
+            remap_open[lane*INFLIGHT+remap_rsp_tag[lane*TAG_W+:IDX_W]];
+      end
+    end
+  end
+
+  always @(*) begin
+    if (rst_n && started) begin
+      if (u_dut.pick[0]) assert (u_dut.cpl_known == cpl_verdict[u_dut.u_cpl_queue.g_flops.rd_ptr]);
+      if (u_dut.pick[1]) begin
+        assert (u_dut.answer_known[0] ==
+                ans_verdict[0][u_dut.g_lane[0].u_ans_queue.g_flops.rd_ptr]);
+      end
+      if (u_dut.pick[2]) begin
+        assert (u_dut.answer_known[1] ==
+                ans_verdict[1][u_dut.g_lane[1].u_ans_queue.g_flops.rd_ptr]);
       end
     end
   end
@@ -285,6 +323,21 @@ module bza_gc_move_formal (
   localparam [1:0] ENT_COPYING = 2'd2;
   localparam [1:0] ENT_REMAPPING = 2'd3;
 
+  // Shadow of each entry's state, from the mover's own events
+  logic [1:0] ent_state[INFLIGHT];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int entry = 0; entry < INFLIGHT; entry++) ent_state[entry] <= ENT_FREE;
+    end else begin
+      if (u_dut.alloc) ent_state[u_dut.free_head] <= ENT_WAIT_DEST;
+      if (u_dut.grant_take) ent_state[u_dut.cp_index] <= ENT_COPYING;
+      if (u_dut.e1_push_req) ent_state[u_dut.e1_index] <= ENT_REMAPPING;
+      if (u_dut.e1_retry) ent_state[u_dut.e1_index] <= ENT_WAIT_DEST;
+      if (u_dut.e1_free) ent_state[u_dut.e1_index] <= ENT_FREE;
+    end
+  end
+
   function automatic [3:0] in_free_list(input int entry);
     in_free_list = '0;
     for (int slot = 0; slot < INFLIGHT; slot++) begin
@@ -309,7 +362,7 @@ module bza_gc_move_formal (
     in_cpl_queue = '0;
     for (int slot = 0; slot < 2; slot++) begin
       if (slot < u_dut.u_cpl_queue.fill &&
-          u_dut.u_cpl_queue.g_flops.mem[1'(u_dut.u_cpl_queue.g_flops.rd_ptr + slot)][9:2] == 8'(entry)) begin
+          {u_dut.u_cpl_queue.g_flops.mem[1'(u_dut.u_cpl_queue.g_flops.rd_ptr + slot)][12], u_dut.u_cpl_queue.g_flops.mem[1'(u_dut.u_cpl_queue.g_flops.rd_ptr + slot)][9:2]} == {1'b1, 8'(entry)}) begin
         in_cpl_queue = in_cpl_queue + 1'b1;
       end
     end
@@ -319,11 +372,11 @@ module bza_gc_move_formal (
     in_ans_queue = '0;
     for (int slot = 0; slot < 2; slot++) begin
       if (lane == 0 && slot < u_dut.g_lane[0].u_ans_queue.fill &&
-          u_dut.g_lane[0].u_ans_queue.g_flops.mem[1'(u_dut.g_lane[0].u_ans_queue.g_flops.rd_ptr + slot)][9:2] == 8'(entry)) begin
+          u_dut.g_lane[0].u_ans_queue.g_flops.mem[1'(u_dut.g_lane[0].u_ans_queue.g_flops.rd_ptr + slot)][10:2] == {1'b1, 8'(entry)}) begin
         in_ans_queue = in_ans_queue + 1'b1;
       end
       if (lane == 1 && slot < u_dut.g_lane[1].u_ans_queue.fill &&
-          u_dut.g_lane[1].u_ans_queue.g_flops.mem[1'(u_dut.g_lane[1].u_ans_queue.g_flops.rd_ptr + slot)][9:2] == 8'(entry)) begin
+          u_dut.g_lane[1].u_ans_queue.g_flops.mem[1'(u_dut.g_lane[1].u_ans_queue.g_flops.rd_ptr + slot)][10:2] == {1'b1, 8'(entry)}) begin
         in_ans_queue = in_ans_queue + 1'b1;
       end
     end
@@ -348,7 +401,7 @@ module bza_gc_move_formal (
   wire in_copy_stage = u_dut.cp_read || u_dut.cp_valid;
   logic [3:0] copies;
   logic [3:0] remaps;
-  wire e1_here = u_dut.e1_valid && u_dut.e1_tag < 8'(INFLIGHT);
+  wire e1_here = u_dut.e1_valid && u_dut.e1_known;
 
   always @(*) begin
     if (rst_n && started) begin
@@ -370,7 +423,51 @@ module bza_gc_move_formal (
       assert (u_dut.g_lane[1].u_req_queue.wr_ptr == 2'(u_dut.g_lane[1].u_req_queue.g_flops.rd_ptr + u_dut.g_lane[1].u_req_queue.fill));
       assert (u_dut.g_lane[2].u_req_queue.fill == 3'd0 && u_dut.g_lane[3].u_req_queue.fill == 3'd0);
       assert (u_dut.tbq_count <= 3'd4);
+`ifndef STRAYS
       if (u_dut.e1_valid && u_dut.e1_tag < 8'(INFLIGHT)) assert (u_dut.e1_known);
+      for (int slot = 0; slot < 2; slot++) begin
+        if (slot < u_dut.u_cpl_queue.fill &&
+            u_dut.u_cpl_queue.g_flops.mem[1'(u_dut.u_cpl_queue.g_flops.rd_ptr + slot)][9:2] < 8'(INFLIGHT)) begin
+          assert (u_dut.u_cpl_queue.g_flops.mem[1'(u_dut.u_cpl_queue.g_flops.rd_ptr + slot)][12]);
+        end
+        if (slot < u_dut.g_lane[0].u_ans_queue.fill &&
+            u_dut.g_lane[0].u_ans_queue.g_flops.mem[1'(u_dut.g_lane[0].u_ans_queue.g_flops.rd_ptr + slot)][9:2] < 8'(INFLIGHT)) begin
+          assert (u_dut.g_lane[0].u_ans_queue.g_flops.mem[1'(u_dut.g_lane[0].u_ans_queue.g_flops.rd_ptr + slot)][10]);
+        end
+        if (slot < u_dut.g_lane[1].u_ans_queue.fill &&
+            u_dut.g_lane[1].u_ans_queue.g_flops.mem[1'(u_dut.g_lane[1].u_ans_queue.g_flops.rd_ptr + slot)][9:2] < 8'(INFLIGHT)) begin
+          assert (u_dut.g_lane[1].u_ans_queue.g_flops.mem[1'(u_dut.g_lane[1].u_ans_queue.g_flops.rd_ptr + slot)][10]);
+        end
+      end
+`endif
+      if (u_dut.e1_valid && u_dut.e1_known) assert (u_dut.e1_tag < 8'(INFLIGHT));
+
+      // Verdicts in the queues
+      for (int slot = 0; slot < 2; slot++) begin
+        if (slot < u_dut.u_cpl_queue.fill) begin
+          assert (u_dut.u_cpl_queue.g_flops.mem[1'(u_dut.u_cpl_queue.g_flops.rd_ptr + slot)][12] ==
+                  cpl_verdict[1'(u_dut.u_cpl_queue.g_flops.rd_ptr + slot)]);
+          if (u_dut.u_cpl_queue.g_flops.mem[1'(u_dut.u_cpl_queue.g_flops.rd_ptr + slot)][12]) begin
+            assert (u_dut.u_cpl_queue.g_flops.mem[1'(u_dut.u_cpl_queue.g_flops.rd_ptr + slot)][9:2] < 8'(INFLIGHT));
+            assert (u_dut.u_cpl_queue.g_flops.mem[1'(u_dut.u_cpl_queue.g_flops.rd_ptr + slot)][11:10] ==
+                    u_dut.ent_shard[u_dut.u_cpl_queue.g_flops.mem[1'(u_dut.u_cpl_queue.g_flops.rd_ptr + slot)][4:2]]);
+          end
+        end
+        if (slot < u_dut.g_lane[0].u_ans_queue.fill) begin
+          assert (u_dut.g_lane[0].u_ans_queue.g_flops.mem[1'(u_dut.g_lane[0].u_ans_queue.g_flops.rd_ptr + slot)][10] ==
+                  ans_verdict[0][1'(u_dut.g_lane[0].u_ans_queue.g_flops.rd_ptr + slot)]);
+          if (u_dut.g_lane[0].u_ans_queue.g_flops.mem[1'(u_dut.g_lane[0].u_ans_queue.g_flops.rd_ptr + slot)][10]) begin
+            assert (u_dut.g_lane[0].u_ans_queue.g_flops.mem[1'(u_dut.g_lane[0].u_ans_queue.g_flops.rd_ptr + slot)][9:2] < 8'(INFLIGHT));
+          end
+        end
+        if (slot < u_dut.g_lane[1].u_ans_queue.fill) begin
+          assert (u_dut.g_lane[1].u_ans_queue.g_flops.mem[1'(u_dut.g_lane[1].u_ans_queue.g_flops.rd_ptr + slot)][10] ==
+                  ans_verdict[1][1'(u_dut.g_lane[1].u_ans_queue.g_flops.rd_ptr + slot)]);
+          if (u_dut.g_lane[1].u_ans_queue.g_flops.mem[1'(u_dut.g_lane[1].u_ans_queue.g_flops.rd_ptr + slot)][10]) begin
+            assert (u_dut.g_lane[1].u_ans_queue.g_flops.mem[1'(u_dut.g_lane[1].u_ans_queue.g_flops.rd_ptr + slot)][9:2] < 8'(INFLIGHT));
+          end
+        end
+      end
       if (u_dut.e1_valid && !u_dut.e1_is_cpl) assert (u_dut.e1_lane[1] == 1'b0);
       if (u_dut.e1_push_req)
         assert (e1_here && u_dut.e1_is_cpl && u_dut.e1_status == BZA_GC_FST_PASS);
@@ -395,22 +492,22 @@ module bza_gc_move_formal (
         for (int slot = 0; slot < INFLIGHT; slot++) begin
           if (slot < u_dut.init_index) assert (u_dut.u_free_list.g_flops.mem[slot] == 3'(slot));
         end
-        assert (u_dut.u_cpl_queue.fill == '0 || u_dut.u_cpl_queue.g_flops.mem[u_dut.u_cpl_queue.g_flops.rd_ptr][9:2] >= 8'(INFLIGHT));
+        assert (u_dut.u_cpl_queue.fill == '0 || !u_dut.u_cpl_queue.g_flops.mem[u_dut.u_cpl_queue.g_flops.rd_ptr][12]);
       end
 
       // One place per entry
       for (int entry = 0; entry < INFLIGHT; entry++) begin
-        assert (held[entry] == (u_dut.ent_state[entry] != ENT_FREE));
+        assert (held[entry] == (ent_state[entry] != ENT_FREE));
         if (!u_dut.init_busy) begin
           assert (in_free_list(entry) == 4'(!held[entry]));
         end
         assert (5'(in_dest_queue(
             entry
         )) + 5'(in_copy_stage && u_dut.cp_index == 3'(entry)) ==
-            5'(u_dut.ent_state[entry] == ENT_WAIT_DEST));
+            5'(ent_state[entry] == ENT_WAIT_DEST));
         copies = 4'(u_dut.out_valid && u_dut.out_tag == 8'(entry)) + 4'(copy_open[entry]) +
             4'(in_cpl_queue(entry)) + 4'(e1_here && u_dut.e1_is_cpl && u_dut.e1_tag == 8'(entry));
-        if (u_dut.ent_state[entry] == ENT_COPYING) begin
+        if (ent_state[entry] == ENT_COPYING) begin
           assert (copies == 4'd1 || (frozen_q && copies == 4'd0));
         end else begin
           assert (copies == 4'd0);
@@ -419,13 +516,15 @@ module bza_gc_move_formal (
           remaps = 4'(remap_open[lane*INFLIGHT+entry]) + 4'(in_req_queue(lane, entry)) +
               4'(in_ans_queue(lane, entry)) + 4'(e1_here && !u_dut.e1_is_cpl && u_dut.e1_lane ==
                                                  2'(lane) && u_dut.e1_tag == 8'(entry));
-          if (u_dut.ent_state[entry] == ENT_REMAPPING && u_dut.ent_shard[entry] == 2'(lane)) begin
+          if (ent_state[entry] == ENT_REMAPPING && u_dut.ent_shard[entry] == 2'(lane)) begin
             assert (remaps == 4'd1 || (frozen_q && remaps == 4'd0));
           end else begin
             assert (remaps == 4'd0);
           end
         end
-        if (u_dut.ent_state[entry] != ENT_FREE) assert (!u_dut.ent_shard[entry][1]);
+        if (ent_state[entry] != ENT_FREE) assert (!u_dut.ent_shard[entry][1]);
+        assert (u_dut.cpl_due[entry] == copy_open[entry]);
+        assert (u_dut.ans_due[entry] == (remap_open[entry] || remap_open[INFLIGHT+entry]));
       end
     end
   end
@@ -470,6 +569,12 @@ module bza_gc_move_formal (
       cover (u_dut.e1_retry);
       cover (reused && mv_fl_valid);
       cover (cr_frozen && remap_req_valid[0]);
+`ifdef STRAYS
+      cover (u_dut.pick[0] && !u_dut.cpl_known && ent_state[u_dut.cpl_index] == ENT_COPYING);
+      cover (u_dut.pick[1] && !u_dut.answer_known[0] &&
+             ent_state[u_dut.g_answer[0].ans_index] == ENT_REMAPPING &&
+             u_dut.ent_shard[u_dut.g_answer[0].ans_index] == 2'd0);
+`endif
     end
   end
 

@@ -62,6 +62,7 @@ jobs=(
   "bza_gc_erase_head prove_loaded"
   "bza_gc_erase_head cover"
   "bza_gc_move prove"
+  "bza_gc_move strays"
   "bza_gc_move cover"
   "bza_gc_freeze prove"
   "bza_gc_freeze ports"

@@ -21,6 +21,7 @@ module bza_gc_move_chk (
     mv_fl_dst,
     fl_mv_ready,
     fl_mv_cpl_valid,
+    fl_mv_cpl_tag,
     mv_fl_cpl_ready,
     remap_req_ready,
     remap_req_valid,
@@ -29,6 +30,7 @@ module bza_gc_move_chk (
     remap_req_src_ppa,
     remap_req_dst_ppa,
     remap_rsp_valid,
+    remap_rsp_tag,
     remap_rsp_ready,
     mv_tb_valid,
     mv_tb_op,
@@ -57,7 +59,6 @@ module bza_gc_move_chk (
     event_take,
     pick,
     pick_tag,
-    pick_lane,
     e1_valid,
     e1_known,
     e1_is_cpl,
@@ -115,6 +116,7 @@ module bza_gc_move_chk (
   input logic [PPA_W-1:0] mv_fl_dst;
   input logic fl_mv_ready;
   input logic fl_mv_cpl_valid;
+  input logic [TAG_W-1:0] fl_mv_cpl_tag;
   input logic mv_fl_cpl_ready;
   input logic [SH-1:0] remap_req_ready;
   input logic [SH-1:0] remap_req_valid;
@@ -123,6 +125,7 @@ module bza_gc_move_chk (
   input logic [SH*PPA_W-1:0] remap_req_src_ppa;
   input logic [SH*PPA_W-1:0] remap_req_dst_ppa;
   input logic [SH-1:0] remap_rsp_valid;
+  input logic [SH*TAG_W-1:0] remap_rsp_tag;
   input logic [SH-1:0] remap_rsp_ready;
   input logic mv_tb_valid;
   input logic [BZA_GC_OP_W-1:0] mv_tb_op;
@@ -151,7 +154,6 @@ module bza_gc_move_chk (
   input logic event_take;
   input logic [SOURCES-1:0] pick;
   input logic [TAG_W-1:0] pick_tag;
-  input logic [BZA_GC_SHARD_W-1:0] pick_lane;
   input logic e1_valid;
   input logic e1_known;
   input logic e1_is_cpl;
@@ -359,28 +361,104 @@ module bza_gc_move_chk (
   logic [BZA_GC_ERR_W-1:0] err_code_due;
   logic [BZA_GC_INFO_W-1:0] err_info_due;
 
+  // Judge each completion and answer as it arrives
+  // A completion is the entry's own only if the flash port took its COPY
+  // before, and an answer only if the entry's shard took its request before.
+  // The verdicts wait in order, as the events do in their queues.
+  logic sh_copy_out[INFLIGHT];
+  logic sh_request_out[INFLIGHT];
+  logic [1:0] cpl_verdicts;
+  int cpl_waiting;
+  logic [1:0] ans_verdicts[SH];
+  int ans_waiting[SH];
+
+  wire cpl_arrive = fl_mv_cpl_valid && mv_fl_cpl_ready;
+  wire [IDX_W-1:0] cpl_arrive_index = fl_mv_cpl_tag[IDX_W-1:0];
+  wire cpl_arrive_own = int'(fl_mv_cpl_tag) < INFLIGHT && sh_copy_out[cpl_arrive_index];
+  wire [SH-1:0] ans_arrive = remap_rsp_valid & remap_rsp_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int entry = 0; entry < INFLIGHT; entry++) begin
+        sh_copy_out[entry] <= 1'b0;
+        sh_request_out[entry] <= 1'b0;
+      end
+      cpl_verdicts <= '0;
+      cpl_waiting  <= 0;
+      for (int shard = 0; shard < SH; shard++) begin
+        ans_verdicts[shard] <= '0;
+        ans_waiting[shard]  <= 0;
+      end
+    end else begin
+      int waiting;
+      logic [1:0] verdicts;
+
+      // Completions
+      waiting  = cpl_waiting;
+      verdicts = cpl_verdicts;
+      if (pick[0]) begin
+        verdicts = {1'b0, verdicts[1]};
+        waiting  = waiting - 1;
+      end
+      if (cpl_arrive) begin
+        verdicts[waiting] = cpl_arrive_own;
+        waiting = waiting + 1;
+        if (cpl_arrive_own) sh_copy_out[cpl_arrive_index] <= 1'b0;
+      end
+      if (copy_take) sh_copy_out[mv_fl_tag[IDX_W-1:0]] <= 1'b1;
+      cpl_verdicts <= verdicts;
+      cpl_waiting  <= waiting;
+
+      // Answers
+      for (int shard = 0; shard < SH; shard++) begin
+        automatic int tag = int'(remap_rsp_tag[shard*TAG_W+:TAG_W]);
+        automatic logic [IDX_W-1:0] index = IDX_W'(tag);
+        automatic logic own;
+        own = tag < INFLIGHT && sh_request_out[index] && int'(sh_shard[index]) == shard;
+        waiting = ans_waiting[shard];
+        verdicts = ans_verdicts[shard];
+        if (pick[1+shard]) begin
+          verdicts = {1'b0, verdicts[1]};
+          waiting  = waiting - 1;
+        end
+        if (ans_arrive[shard]) begin
+          verdicts[waiting] = own;
+          waiting = waiting + 1;
+          if (own) sh_request_out[index] <= 1'b0;
+        end
+        if (req_take[shard]) sh_request_out[remap_req_tag[shard*TAG_W+:IDX_W]] <= 1'b1;
+        ans_verdicts[shard] <= verdicts;
+        ans_waiting[shard]  <= waiting;
+      end
+    end
+  end
+
   // Classify the picked event as the design must
   logic pick_known_due;
   logic pick_retry_due;
   wire [IDX_W-1:0] pick_index = pick_tag[IDX_W-1:0];
   wire pick_in_range = int'(pick_tag) < INFLIGHT;
+  logic pick_verdict;
+
+  always_comb begin
+    pick_verdict = cpl_verdicts[0];
+    for (int shard = 0; shard < SH; shard++) begin
+      if (pick[1+shard]) pick_verdict = ans_verdicts[shard][0];
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pick_known_due <= 1'b0;
       pick_retry_due <= 1'b0;
     end else begin
-      if (pick[0]) begin
-        pick_known_due <= pick_in_range && sh_state[pick_index] == SH_COPYING;
-      end else begin
-        pick_known_due <= pick_in_range && sh_state[pick_index] == SH_REMAPPING &&
-            sh_shard[pick_index] == pick_lane;
-      end
+      pick_known_due <= pick_verdict;
       pick_retry_due <= pick_in_range && sh_fails[pick_index] < cr_copy_retry;
     end
   end
 
   wire [IDX_W-1:0] e1_index = e1_tag[IDX_W-1:0];
+  wire e1_in_range = int'(e1_tag) < INFLIGHT;
   wire e1_act = e1_valid && e1_known;
 
   one_pick :
@@ -396,13 +474,13 @@ module bza_gc_move_chk (
   wire [PPA_W-1:0] e1_dst = sh_dst[e1_index];
   wire [BZA_GC_SB_W-1:0] e1_dst_sb = e1_dst[PPA_W-1-:BZA_GC_SB_W];
 
+  // Strays are dropped, whatever their entry did while they waited
+  known_as_shadow :
+  assert property (@(posedge clk) disable iff (!rst_n) e1_valid |-> e1_known == pick_known_due)
+  else
+    $error("tag %0d classified known=%0d, judged %0d on arrival", e1_tag, e1_known, pick_known_due);
+
   always @(posedge clk) begin
-    if (rst_n && e1_valid) begin
-      known_as_shadow :
-      assert (e1_known == pick_known_due)
-      else
-        $error("tag %0d classified known=%0d, shadow says %0d", e1_tag, e1_known, pick_known_due);
-    end
     if (rst_n) begin
       free_as_shadow :
       assert (e1_free == e1_free_due)
@@ -646,6 +724,13 @@ module bza_gc_move_chk (
   cover property (@(posedge clk) disable iff (!rst_n) cr_frozen && (remap_req_valid & req_held) != '0);
   c_cpl_queue_full :
   cover property (@(posedge clk) disable iff (!rst_n) fl_mv_cpl_valid && !mv_fl_cpl_ready);
+  c_stray_completion_of_copying_entry :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      e1_valid && e1_is_cpl && !e1_known && e1_in_range && sh_state[e1_index] == SH_COPYING);
+  c_stray_answer_of_remapping_entry :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      e1_valid && !e1_is_cpl && !e1_known && e1_in_range &&
+      sh_state[e1_index] == SH_REMAPPING && sh_shard[e1_index] == e1_lane);
   c_answers_held :
   cover property (@(posedge clk) disable iff (!rst_n) (remap_rsp_valid & ~remap_rsp_ready) != '0);
 

@@ -126,6 +126,10 @@ class Bench {
       uint64_t length = 2000 + rng_() % 8000;
       int ending = int(rng_() % 100);
       traffic(length);
+      // End the fourth and fifth segments with a freeze and a reset if the
+      // draw has given none yet
+      if (segment == 4 && freezes_ == 0) ending = 0;
+      if (segment == 5 && resets_ == 1 + freezes_) ending = 12;
       if (ending < 12) {
         freeze_then_reset();
       } else if (ending < 24) {
@@ -186,7 +190,110 @@ class Bench {
     return report_.failed() ? 1 : 0;
   }
 
+  int run_strays() {
+    report_.note("INFLIGHT=%d, directed stray completions and answers", INFLIGHT);
+    int scenarios = 0;
+    for (int hold = 0; hold <= 6; hold += 6) {
+      for (int offset = -3; offset <= 3 && !report_.stopped(); offset++) {
+        stray_completion(offset, hold);
+        scenarios++;
+      }
+    }
+    int completion_strays = scenarios;
+    for (int offset = -3; offset <= 6 && !report_.stopped(); offset++) {
+      stray_answer(offset);
+      scenarios++;
+    }
+    report_.note("%d scenarios: %llu unknown flash tags, %llu unknown GC tags, %llu landed",
+                 scenarios, ull(stats_.unknown_ftags), ull(stats_.unknown_rtags),
+                 ull(stats_.landed));
+    if (stats_.unknown_ftags != uint64_t(completion_strays) ||
+        stats_.unknown_rtags != uint64_t(scenarios - completion_strays))
+      report_.fail("not every stray was offered");
+    if (stats_.landed != uint64_t(scenarios)) report_.fail("not every MU landed");
+    return report_.failed() ? 1 : 0;
+  }
+
  private:
+  // Settings of the directed runs: one MU, no failures and no random strays
+  void quiet_knobs() {
+    knobs_ = Knobs();
+    knobs_.mu_percent = 0;
+    knobs_.grant_percent = 100;
+    knobs_.copy_ready_percent = 100;
+    knobs_.remap_ready_percent = 100;
+    knobs_.table_ready_percent = 100;
+    knobs_.cpl_min = 20;
+    knobs_.cpl_max = 20;
+    knobs_.answer_max = 5;
+    knobs_.read_fail_percent = 0;
+    knobs_.program_fail_percent = 0;
+    knobs_.erase_fail_percent = 0;
+    knobs_.error_percent = 0;
+    knobs_.dropped_percent = 0;
+    knobs_.bogus_percent = 0;
+    apply_settings();
+  }
+
+  // Offer one MU for shard 1 after a reset, so that it gets entry 0
+  void start_one_mu() {
+    grant_valid_ = false;
+    mu_valid_ = false;
+    reset(3);
+    next_mu();
+    mu_.shard = 1;
+    mu_valid_ = true;
+    for (int i = 0; i < 2 * INFLIGHT + 20 && mu_valid_ && !report_.stopped(); i++) step(false);
+    if (mu_valid_) report_.fail("MU not taken");
+  }
+
+  // A PASS completion with tag 0 arrives around the grant of entry 0, before
+  // its COPY is taken, and the COPY may then wait at the flash port
+  void stray_completion(int offset, int hold) {
+    quiet_knobs();
+    knobs_.grant_percent = 0;
+    start_one_mu();
+    uint64_t grant_at = now_ + 4;
+    uint64_t stray_at = now_ + uint64_t(4 + offset);
+    copy_hold_until_ = std::max(grant_at + uint64_t(hold), stray_at + 1);
+    report_.note("stray completion %d cycles from the grant, COPY held %d cycles", offset, hold);
+    for (int i = 0; i < 40 && !report_.stopped(); i++) {
+      if (now_ == grant_at) knobs_.grant_percent = 100;
+      if (now_ == stray_at) {
+        if (cpl_shown_ || entries_[0].state == State::kCopying) report_.fail("stray not offered");
+        cpl_ = Completion{now_, 0, kPass, true, -1};
+        cpl_shown_ = true;
+      }
+      step(false);
+    }
+    drain();
+  }
+
+  // A LANDED answer with tag 0 arrives on lane 1 around the completion of
+  // entry 0, and the remap request waits until the stray is taken
+  void stray_answer(int offset) {
+    quiet_knobs();
+    knobs_.remap_ready_percent = 0;
+    start_one_mu();
+    for (int i = 0; i < 40 && entries_[0].state != State::kCopying && !report_.stopped(); i++)
+      step(false);
+    if (entries_[0].state != State::kCopying) report_.fail("COPY of entry 0 not taken");
+    uint64_t stray_at = now_ + uint64_t(knobs_.cpl_max - 1 + offset);
+    report_.note("stray answer %d cycles from the completion", offset);
+    bool offered = false;
+    for (int i = 0; i < 60 && !report_.stopped(); i++) {
+      if (now_ == stray_at) {
+        if (answer_shown_[1]) report_.fail("stray not offered");
+        answer_[1] = Answer{now_, 0, kLanded, true, -1};
+        answer_shown_[1] = true;
+        offered = true;
+      }
+      if (offered && !answer_shown_[1]) knobs_.remap_ready_percent = 100;
+      step(false);
+    }
+    drain();
+  }
+
   struct Stats {
     uint64_t mus = 0, copies = 0, landed = 0, dropped = 0, errors = 0, read_fails = 0;
     uint64_t program_fails = 0, exhausted = 0, unknown_ftags = 0, unknown_rtags = 0;
@@ -241,6 +348,7 @@ class Bench {
   Answer answer_[kShards];
   bool table_busy_ = false;
   uint64_t table_due_ = 0;
+  uint64_t copy_hold_until_ = 0;
 
   static unsigned long long ull(uint64_t value) { return (unsigned long long)value; }
   bool chance(int percent) { return int(rng_() % 100) < percent; }
@@ -367,16 +475,17 @@ class Bench {
   }
 
   // Pick a tag that the mover must not know, and hold the entry that has it
-  // so that it cannot become known before the mover looks
+  // so that its own event comes after the stray. The COPY or request that
+  // would make the stray the entry's own is held in drive() until the stray
+  // is taken.
   int bogus_tag(bool completion, int lane, int* pinned) {
     *pinned = -1;
     if (INFLIGHT < kTags && chance(40)) return range(INFLIGHT, kTags - 1);
     for (int attempt = 0; attempt < 8; attempt++) {
       int tag = range(0, INFLIGHT - 1);
       Entry& entry = entries_[tag];
-      bool remap = entry.state == State::kRemapPending || entry.state == State::kRemapping;
-      bool fits = completion ? remap
-                             : entry.state == State::kCopying || (remap && entry.mu.shard != lane);
+      bool fits = completion ? entry.state != State::kCopying
+                             : entry.state != State::kRemapping || entry.mu.shard != lane;
       if (cpl_shown_ && !cpl_.bogus && cpl_.tag == tag) fits = false;
       int shard = entry.mu.shard;
       if (answer_shown_[shard] && !answer_[shard].bogus && answer_[shard].tag == tag) fits = false;
@@ -414,7 +523,7 @@ class Bench {
     dut_->grant_ppa = grant_ppa_;
 
     // Flash sequencer
-    dut_->fl_mv_ready = chance(knobs_.copy_ready_percent);
+    dut_->fl_mv_ready = chance(knobs_.copy_ready_percent) && now_ >= copy_hold_until_;
     if (!cpl_shown_) {
       int best = -1;
       for (int i = 0; i < int(completions_.size()); i++) {
@@ -435,6 +544,8 @@ class Bench {
         }
       }
     }
+    if (cpl_shown_ && cpl_.bogus && dut_->mv_fl_valid && int(dut_->mv_fl_tag) == cpl_.tag)
+      dut_->fl_mv_ready = 0;
     dut_->fl_mv_cpl_valid = cpl_shown_;
     dut_->fl_mv_cpl_tag = cpl_.tag;
     dut_->fl_mv_cpl_status = cpl_.status;
@@ -465,7 +576,10 @@ class Bench {
       if (answer_shown_[lane]) rsp_valid |= 1u << lane;
       rsp_tag |= uint32_t(answer_[lane].tag & 0xFF) << (8 * lane);
       rsp_result |= uint32_t(answer_[lane].result & 3) << (2 * lane);
-      if (chance(knobs_.remap_ready_percent)) req_ready |= 1u << lane;
+      bool stray_named = answer_shown_[lane] && answer_[lane].bogus &&
+                         ((dut_->remap_req_valid >> lane) & 1) &&
+                         int((dut_->remap_req_tag >> (8 * lane)) & 0xFF) == answer_[lane].tag;
+      if (chance(knobs_.remap_ready_percent) && !stray_named) req_ready |= 1u << lane;
     }
     dut_->remap_rsp_valid = rsp_valid;
     dut_->remap_rsp_tag = rsp_tag;
@@ -903,11 +1017,16 @@ int main(int argc, char** argv) {
   uint64_t seed = 1;
   uint64_t cycles = 200000;
   bool rate = false;
+  bool strays = false;
   int plain = 0;
   for (int i = 1; i < argc; i++) {
     if (argv[i][0] == '+') continue;
     if (std::string(argv[i]) == "rate") {
       rate = true;
+      continue;
+    }
+    if (std::string(argv[i]) == "strays") {
+      strays = true;
       continue;
     }
     if (plain++ == 0) {
@@ -917,8 +1036,11 @@ int main(int argc, char** argv) {
     }
   }
   Bench bench(seed, argc, argv);
-  int status = rate ? bench.run_rate(cycles) : bench.run_traffic(cycles);
-  printf("gc_move%s INFLIGHT=%d seed %llu: %s\n", rate ? " rate" : "", INFLIGHT,
+  int status = rate     ? bench.run_rate(cycles)
+               : strays ? bench.run_strays()
+                        : bench.run_traffic(cycles);
+  const char* mode = rate ? " rate" : strays ? " strays" : "";
+  printf("gc_move%s INFLIGHT=%d seed %llu: %s\n", mode, INFLIGHT,
          (unsigned long long)seed, status ? "FAILED" : "passed");
   return status;
 }
