@@ -87,7 +87,7 @@ make synth       # full-size synthesis of the three blocks at the ASAP7 slow cor
 make model       # Murphi protocol models (outside CI)
 make formal      # SymbiYosys proofs
 make mutants     # the mutant table against its tests
-make system-long # the four-shard system test with 72 power cuts (outside CI)
+make system-long # the four-shard system test's long list, 72 power cuts and busy collector resets (outside CI)
 make test-rr-long # Bzura-RR's correction runs over 2,000 codewords each (outside CI)
 make gls         # synthesized netlists of the three blocks in the simulator, and reset from unknown state (outside CI)
 make pnr         # layout of the units of the three blocks at both corners, and equivalence of the routed netlists (outside CI)
@@ -95,7 +95,10 @@ make pnr         # layout of the units of the three blocks at both corners, and 
 
 `.ci/run` installs what is missing and runs `make ci`, which took 47
 minutes on eight cores in its last run from a clean clone. Lint, elaboration,
-the proofs and the mutants run alongside the tests and coverage. Bzura-AWC's power-cut campaign
+the proofs and the mutants run alongside the tests and coverage. The unit tests
+and the mutants' tests build with the simulator of `make test`, which took the
+whole mutant table from 2,632 s to 708 s with four jobs, and each mutant's
+copy and build are deleted once its result is written. Bzura-AWC's power-cut campaign
 and the four-shard system test take most of `make test`. The tools used by each step are
 listed in `tools/README.rst`.
 
@@ -111,7 +114,7 @@ listed in `tools/README.rst`.
 | Read of a clear range while a read is stepped aside | 300 cycles (the specification's bound) | 138 cycles worst | `make test` (`read_step_aside`) |
 | Read of a clear range behind writes waiting for PPAs | 300 cycles (the specification's bound) | 163 cycles worst | `make test` (`read_behind_grant_wait`) |
 | Power-cut campaign | 2,000 cut points, no mismatch | 2,000 cut points, no mismatch | `make test` (`power_cut_campaign`) |
-| Worst setup slack, ideal clocks, ASAP7 slow corner, full size | 0 ps or more at 2,350 ps | +91.0 ps, 230,975 cells (layout estimate: met with 33 ps to spare) | `make synth` (`synth-awc`) |
+| Worst setup slack, ideal clocks, ASAP7 slow corner, full size | 0 ps or more at 2,350 ps | +44.3 ps, 230,614 cells (layout estimate: met with 41 ps to spare) | `make synth` (`synth-awc`) |
 | Layouts with every net routed and no router DRC violation | every unit | 15 of 15 (0 unrouted nets, 0 violations) | `make pnr` |
 | Worst setup slack over the layouts, WC corner | 0 ps or more at 2,350 ps | +56.1 ps (`bza_l2p_read`), total negative slack 0 | `make pnr` |
 | Worst hold slack over the layouts, WC corner | 0 ps or more | +15.2 ps (`bza_cpl_arb`), total negative slack 0 | `make pnr` |
@@ -122,7 +125,7 @@ listed in `tools/README.rst`.
 | Control outputs known after reset from unknown state | all | 17 of 17, in all 417 samples | `make gls` |
 | Line and branch coverage of Bzura-AWC's RTL | 90% each | 96.9% lines (2,660 of 2,744), 97.2% branches (2,085 of 2,146) | `make coverage` |
 | Mutants killed | every mutant, at most two waived | 47 of 49 killed, 2 proved equivalent and waived (m15, m16) | `make mutants` |
-| Formal proofs at 4 slots and 8 shadow entries | all four properties | window exclusion, read-lock safety and free-list uniqueness proved unbounded; the quiesce bound proved from the power-loss controller's end condition, through replay, the memory port, the apply window, the commit sequencer's summary offer and the L2P reader's lock release, with the journal writer and the apply engine's backlog assumed (see the known issues); 22 tasks | `make formal` |
+| Formal proofs at 4 slots and 8 shadow entries | all four properties | window exclusion, read-lock safety and free-list uniqueness proved unbounded; the quiesce bound proved from the power-loss controller's end condition, through replay, the memory port, the apply window, the commit sequencer's summary offer and the L2P reader's lock release, with the journal writer and the apply engine's backlog assumed (see the known issues), and the summary offer also after a replay that stops anywhere in the ring; 23 tasks | `make formal` |
 
 The rates are measured on random non-overlapping ranges with program
 latencies of 200 to 2,000 cycles, 100 cycles of DRAM latency and 25% random
@@ -194,7 +197,7 @@ Bzura-AWC:
 | `bza_replay` | full | 18,962 | 2 | 3,081 | 44.8% | +469.9 | +19.9 | +1137.3 | +15.0 |
 | `bza_l2p_read` | full | 19,261 | 5 | 3,742 | 47.0% | +56.1 | +66.7 | +958.8 | +19.2 |
 | `bza_csr` | full | 10,709 | 0 | 1,491 | 46.2% | +466.3 | +24.4 | +1125.3 | +18.5 |
-| `bza_commit_seq` | full | 10,144 | 2 | 1,731 | 50.6% | +332.2 | +39.7 | +952.2 | +12.6 |
+| `bza_commit_seq` | full | 11,005 | 2 | 1,788 | 52.3% | +331.6 | +50.8 | +952.1 | +16.9 |
 | `bza_axi_port` | full | 5,456 | 0 | 696 | 50.5% | +987.9 | +17.8 | +1083.0 | +18.4 |
 | `bza_intake` | full | 2,113 | 0 | 273 | 47.0% | +739.8 | +25.8 | +991.7 | +30.0 |
 | `bza_cpl_arb` | full | 1,401 | 0 | 190 | 50.8% | +981.1 | +15.2 | +1081.1 | +26.1 |
@@ -205,7 +208,7 @@ Bzura-GC:
 
 | Unit | Size | Cells | Macros | Area (um2) | Util. | WC setup | WC hold | BC setup | BC hold |
 |---|---|---|---|---|---|---|---|---|---|
-| `bza_gc_move` | full | 43,691 | 4 | 7,292 | 43.2% | +670.3 | +74.5 | +929.5 | +33.8 |
+| `bza_gc_move` | full | 44,018 | 4 | 7,346 | 43.3% | +428.3 | +55.0 | +799.2 | +17.1 |
 | `bza_gc_scan` | full | 26,788 | 0 | 3,928 | 44.2% | +551.0 | +40.6 | +1058.7 | +17.2 |
 | `bza_gc_erase` | full | 24,146 | 32 | 11,999 | 28.5% | +114.9 | +37.6 | +948.9 | +5.7 |
 | `bza_gc_csr` | full | 17,207 | 0 | 2,367 | 47.2% | +673.4 | +38.2 | +1246.2 | +22.8 |
@@ -240,10 +243,12 @@ work shared the machine. The collector's six units whose RTL changed
 in release 1.0.1 were laid out again on that RTL (`make pnr` with
 `PNR_UNITS` naming them, one at a time on two cores, 18 minutes), with every
 net routed, no router DRC violation, no negative slack and every routed
-netlist proved equivalent. Bzura-AWC's six units whose RTL changed in release
+netlist proved equivalent, and `bza_gc_move` once more after its change for
+strays (one unit on two cores, 172 s). Bzura-AWC's six units whose RTL changed in release
 1.0.2 (`bza_l2p_read`, `bza_commit_seq`, `bza_journal_wr`, `bza_axi_port`,
 `bza_intake` and `bza_csr`) were laid out again on that RTL in the same way,
-two at a time on three cores each, in 14 minutes. The rows marked 1.0 and the
+two at a time on three cores each, in 14 minutes, and `bza_commit_seq` once
+more after its reserve flag changed (one unit on three cores, 142 s). The rows marked 1.0 and the
 other rows of Bzura-AWC are from the last full run of `make pnr`.
 
 ## Bzura-GC
@@ -309,15 +314,15 @@ through `sw/bza_gc_regs.h`.
 | Relocation of valid MUs, 2,000-cycle copies, answers within 200 cycles | 1 per 16 cycles | 10.98 cycles per MU | `make test` (`gc_targets_move`) |
 | ERASE after the three conditions hold (fence acknowledge) | 64 cycles | 2 cycles | `make test` (`gc_targets`) |
 | Power-cut campaign | 500 cut points, no mismatch | 500 cut points, no mismatch | `make test` (`gc_cut_campaign`) |
-| Top-level tests | all pass | 84 of 84, and 10 of 10 with a real Bzura-AWC as shard 0 | `make test` |
+| Top-level tests | all pass | 86 of 86, and 10 of 10 with a real Bzura-AWC as shard 0 | `make test` |
 | System test, four Bzura-AWC shards under the collector | at least 50 power cuts, no mismatch, every run collects | 55 cuts and 11 collector resets in 11 runs, no mismatch; 347 superblocks erased and freed, 284 opened again for host writes or destinations | `make test` (`sys_cuts`, `dv/sys_tb`) |
 | Longer system test | more cuts than `make test`, no mismatch | 72 cuts and 18 collector resets in 6 runs, no mismatch; 356 superblocks erased and freed | `make system-long` |
 | Synthesized netlist in the top-level harness | one test passes | `gc_smoke` and `gc_random` (seed 1) pass | `make gls` |
 | Control outputs known after reset from unknown state | all | 15 of 15, in all 2,417 samples | `make gls` |
 | Line and branch coverage of the collector's RTL | 90% each, every plan cover point reached | 100.0% lines, 99.9% branches, 5 unreachable points excluded with reasons, 9 of 9 cover points | `make coverage` |
 | Mutants killed | 30 rows, at most two waived | 29 of 30 killed, 1 proved equivalent and waived (m60) | `make mutants` |
-| Formal proofs at 8 superblocks, 8 in-flight entries, 2 active shards | table counts, erase rule, in-flight entries, freeze, progress | table counts, the erase rule, in-flight entries, the freeze, ERASE within 64 cycles of the fence acknowledge and the head's 59-cycle bound to its count read proved unbounded; 11 tasks | `make formal` |
-| Worst setup slack, ideal clocks, ASAP7 slow corner, full size | 0 ps or more at 2,350 ps | +88.9 ps, total negative slack 0, 95,728 cells (layout estimate: met with 42 ps to spare, by the erase control's running maximum) | `make synth` (`synth-gc`) |
+| Formal proofs at 8 superblocks, 8 in-flight entries, 2 active shards | table counts, erase rule, in-flight entries, freeze, progress | table counts, the erase rule, in-flight entries, the freeze, ERASE within 64 cycles of the fence acknowledge, FREE_FIFO_FULL drops and their log entries, the table taking each erase-control request within 23 waiting cycles, the head's bound to its count read (59 cycles with a nearly idle table, 227 under any load), and the mover's verdict on strays taken at their arrival proved unbounded; 17 tasks | `make formal` |
+| Worst setup slack, ideal clocks, ASAP7 slow corner, full size | 0 ps or more at 2,350 ps | +49.7 ps, total negative slack 0, 96,718 cells (layout estimate: met with 86 ps to spare) | `make synth` (`synth-gc`) |
 | Layouts with every net routed and no router DRC violation | every unit | 8 of 8 at full size (0 unrouted nets, 0 violations), 6 of them laid out again for 1.0.1 | `make pnr` |
 | Worst setup slack over the layouts, WC corner | 0 ps or more at 2,350 ps | +114.9 ps (`bza_gc_erase`), total negative slack 0 | `make pnr` |
 | Worst hold slack over the layouts, WC corner | 0 ps or more | +4.5 ps (`bza_gc_select`, release 1.0 layout), total negative slack 0 | `make pnr` |
@@ -519,13 +524,22 @@ that the quiesce apply of a GC record stays conditional. The new tests are
 `power_read_take`, `power_reserve_again` and `csr_journal_start`, and
 `power_reserve_full` now also offers a GC request after its replay.
 
+The summary-offer proof no longer assumes that a replay leaves the ring
+within its normal limit, and its new task found AWC-R8: in the cycle after a
+replay that stopped in the summary reserve started the journal, the reserve
+flag still showed the ring before the start, so the intake or the GC port
+could take one request that a second power failure then had no room to
+summarize, and `quiesce_done` never rose. The flag is now held low in the
+start cycle. The new test `power_reserve_late` offers a GC request while the
+second replay of a full ring runs and cuts power again after it.
+
 The remap case was found by the new four-shard system test (`dv/sys_tb`),
 which enabled the collector while the shards still replayed. Its case
 `sys_cuts 1 +enable_in_replay=1` stays in the list and passes.
 
 For this release the whole top-level list of Bzura-AWC, its test with the
-collector, the system test, `make synth-awc` (+91.0 ps with ideal clocks,
-230,975 cells, met with 33 ps by the layout estimate), `make gls` for the
+collector, the system test, `make synth-awc` (+44.3 ps with ideal clocks,
+230,614 cells, met with 41 ps by the layout estimate), `make gls` for the
 block and `make ci` were run on the final RTL, and the six units whose RTL
 changed (`bza_l2p_read`, `bza_commit_seq`, `bza_journal_wr`, `bza_axi_port`,
 `bza_intake` and `bza_csr`) were laid out again (`make pnr` with `PNR_UNITS`
@@ -562,23 +576,51 @@ CTRL.HOLD are unchanged.
 * The SDC that both blocks' layouts and syntheses use is now `syn/bza.sdc`.
 * `dv/gc_tb/run_tests.sh` gives each line of the test list its own log, so
   two lines with the same test and seed no longer share one.
+* The specification now gives the rules of a reset of the collector alone. A
+  collector stopped with CTRL.ENABLE cleared that shows STATUS.IDLE has
+  nothing outstanding. After the reset of a busy collector, firmware waits
+  until the flash sequencer has finished or dropped every collector command
+  from before the reset before it sets CTRL.ENABLE, writes CTRL.FORCE or
+  starts a recount. The system test resets busy collectors with flash
+  commands and remaps outstanding and checks every reused tag. A remap that
+  a shard still holds from before the reset is listed in the known issues.
+* The mover judges a flash completion or remap answer when it arrives, not
+  when it leaves its two-entry queue. A completion is an entry's own only
+  once its COPY has been taken by the flash port, and an answer only once its
+  remap request has been taken by that shard. Before, a stray completion
+  queued while its entry waited for a destination was taken for the COPY
+  issued later, and the mover sent the remap of a copy that had not run. The
+  mover proof has a task that allows strays, and `gc_strays` and the mover's
+  unit test send them (design review GC-7).
+* The specification now says that an error is also dropped, with OVERFLOW
+  set, when its source's two-entry queue in front of the error log is full.
+* The erase proof no longer rules out a push into a full free FIFO: the drop
+  and its FREE_FIFO_FULL entry are proved. The table's wait for the erase
+  control is proved at 23 cycles under any load (2 cycles, which the head's
+  proof assumed, does not hold), and the head's bound is proved again from
+  it. Six new top-level tests reach the held flash port, remap requests held
+  through a power failure, error floods, a full bad-page FIFO and a recount
+  behind a new victim.
 
-These were run on the final RTL of this release: the collector's 77
-top-level tests (77 passed), its test with a real Bzura-AWC (10 of 10), the
-unit tests of the scanner, mover, erase control and CSR block, the reference
-model's self-test, the collector's lint and elaboration checks, the nine
-formal tasks of the erase, erase-wait head, mover and freeze setups, the
-twelve mutant rows that moved or are new, the equivalence proof of m60, the
-collector's part of `make coverage` (`dv/gc_tb/coverage.sh`), `make
-synth-gc`, and the layouts of the six collector units whose RTL changed. The
-block synthesizes to 95,728 cells with +88.9 ps of ideal-clock slack and an
-estimated 42 ps to spare after layout, and the scanner's own layout now meets
-the slow corner with +551.0 ps where it had +397.1 ps. Every one of the six layouts routed clean with no
-negative slack, and each routed netlist was proved equivalent. `make gls` for
-the collector was run again on the final RTL (`gc_smoke` and `gc_random`
-pass, 15 of 15 control outputs known after reset from unknown state), and the
-whole `make mutants` and the rest of `make ci` ran in the release's CI run.
-`make model` was not repeated, because no protocol model changed.
+These were run on the final RTL of this release: the collector's 86
+top-level tests (86 passed, also under coverage), its test with a real
+Bzura-AWC and the system test in `make ci`, the unit tests of the scanner,
+mover, erase control and CSR block, the reference model's self-test, the
+collector's lint and elaboration checks, its 17 formal tasks, the mutant
+rows that moved or are new, the equivalence proof of m60, the collector's
+part of `make coverage` (`dv/gc_tb/coverage.sh`: 100.0% of 1,506 lines,
+1,157 of 1,158 branches, 9 of 9 plan cover points), `make synth-gc`, and the
+layouts of the six collector units whose RTL changed, the mover's again
+after its change for strays. The block synthesizes
+to 96,718 cells with +49.7 ps of ideal-clock slack and an estimated 86 ps to
+spare after layout, and the scanner's own layout now meets the slow corner
+with +551.0 ps where it had +397.1 ps. Every one of the six layouts routed
+clean with no negative slack, and each routed netlist was proved equivalent.
+`make gls` for the collector was run again on the final RTL (`gc_smoke` and
+`gc_random` pass, 15 of 15 control outputs known after reset from unknown
+state), and the whole `make mutants` and the rest of `make ci` ran in the
+release's CI run. `make model` was not repeated, because no protocol model
+changed.
 
 ### Bzura-GC 1.0
 
@@ -634,13 +676,12 @@ since been replaced by those measured for 1.0.1.
 | Issue | Reason |
 |---|---|
 | Bzura-AWC: the quiesce bound is not proved through the journal writer and the apply engine | the proof chain closes when replay was running at the take. In the normal mode the commit sequencer's summary offer and the L2P reader's lock release are now proved links, but the journal writer's link (build, write and retire every accepted record) and the apply engine's backlog with its cycles per record are still assumed. At reduced sizes, bounded model checking of the journal writer reached step 50 without a counterexample and k-induction failed at its first step. The apply engine's link has no harness. This was the last attempt. The power tests measure 2,180 cycles worst at full size against 4,096 |
-| Bzura-AWC: a second power failure right after replay | `power_reserve_again` tests it in simulation, but the summary-offer proof still assumes that replay leaves the ring within its normal limit, so the proof does not cover it |
 | Bzura-AWC: `bza_shadow_map` does not route clean at its full 512 rows | best of three macro placements was 1,830 router DRC violations at the register-file pins; it is laid out at 256 rows, where it routes clean |
-| Bzura-GC: proof limits | the erase proof rules out a push into a full free FIFO, so FREE_FIFO_FULL is not proved, and the mover proof assumes that a completion or answer with a tag in use answers that entry's own command, so a stray answer that names a live entry is not covered. The head's bound holds while the table takes each request of the erase control within 2 cycles, which is not proved |
-| Bzura-GC: synthesis margin after two attempts | the request was a layout estimate that meets 425 MHz with real margin, where 1.0 had 4 ps. The scanner's LPN to L2P address path has its own stage since 1.0.1, and the estimate is now met with 42 ps to spare (`make synth-gc`), on the 64-bit compare of a release sequence number with the running maximum in `bza_gc_erase_seq`. A second attempt built that compare as a tree: it left the worst paths, but the estimate stayed at 41 ps on a 32-bit counter increment of the CSR block and a table stage, and an attempt that compared one stage early came out 83.7 ps short with ideal clocks. Neither was kept. The best figure is 42 ps |
+| Bzura-GC: a stray completion for a COPY held in the flash port's command slice | the mover takes a COPY as issued once the flash port's two-entry command slice takes it. A completion with the tag of a COPY still held there while `fcmd_ready` is low is taken as its own, where the specification logs UNKNOWN_FTAG. Such a completion can come only from a sequencer that breaks its protocol, or from before a collector reset that broke the reset rule. A fix needs the flash port to signal the `fcmd` handshake to the mover |
+| Bzura-GC: synthesis margin after two attempts | the request was a layout estimate that meets 425 MHz with real margin, where 1.0 had 4 ps. The scanner's LPN to L2P address path has its own stage since 1.0.1, and the estimate of the final RTL of 1.0.1 is met with 86 ps to spare (`make synth-gc`, +49.7 ps with ideal clocks). Earlier runs of 1.0.1 gave 42 ps on the 64-bit compare of a release sequence number with the running maximum in `bza_gc_erase_seq`. A second attempt built that compare as a tree: it left the worst paths, but the estimate stayed at 41 ps on a 32-bit counter increment of the CSR block and a table stage, and an attempt that compared one stage early came out 83.7 ps short with ideal clocks. Neither was kept. The synthesis figure moves by tens of picoseconds from run to run |
 | Bzura-GC: limits of the test with a real Bzura-AWC | the four-shard system test (`dv/sys_tb`) injects no AXI errors and no LOAD_P2L failures, does not cut power during replay and resets no shard alone. The one-shard test (`dv/gc_awc_tb`) still keeps shards 1 to 3 idle and takes collector destinations only from superblocks never used before in its run |
-| Bzura-GC: one branch and one checker cover property are not reached | `make coverage` reaches 1,123 of 1,124 branches and 75 of the 76 cover properties outside the plan. `c_deep_backlog` needs three single-event errors of the erase control or the CSR block within a few cycles while four other sources log back to back, and `gc_error_sources` lines up two. The settle timer's branch needs one count read of `bza_gc_erase_slot` to wait 64 cycles behind the erase control's other table requests. The longest wait seen is 12 cycles, and by count it stays under about 60, which is not proved |
+| Bzura-GC: one branch and one checker cover property are not reached | `make coverage` reaches 1,157 of 1,158 branches and 77 of the 78 cover properties outside the plan. `c_deep_backlog` needs three single-event errors of the erase control or the CSR block within a few cycles while four other sources log back to back, and `gc_error_sources` lines up two. The settle timer's branch needs one count read of `bza_gc_erase_slot` to wait 64 cycles behind the erase control's other table requests. The longest wait seen is 12 cycles, and by count it stays under about 60, which is not proved |
 | Bzura-RR: the job bound is not proved as one chain | the proofs at Z = 4 close the command pick, the load, a drained read's end, the answer of each read and the wait of an end record, but not the decode length (asserted at 480 cycles an iteration plus 64 in every test) or the output latency (measured at 70 cycles against 100). The end-record bound holds while verdicts never come two cycles in a row, which the decode length gives. Two attempts were made |
 | Bzura-RR: thin synthesis margin | the full block meets 2,350 ps with +74.7 ps with ideal clocks, but the layout estimate of the whole block has only 3 ps to spare, on the sense buffer's intake head to its write-back bits (`make synth-rr`). Every unit's own layout meets the slow corner with at least +75.1 ps |
 | Bzura-RR: what the testbench does not check | a decode's verdict is not visible at the ports, so the order of two results is checked only where the ports bound both ends (a failed read, a job without reads, a decode's last beat and first data beat), and two successes whose data are both held have no checked order. HIST_DATA races with a job's update are tested on one entry (`rr_history_race`), not in the random tests. The decoder's forward and the count buffer's forward of the plan do not exist: a read of a pending column waits for its write, and a read-modify-write writes back in the cycle after its read, so the cover points are a stall and two read-modify-writes of one row back to back |
-| Bzura-GC and Bzura-AWC: a collector reset with flash or remap requests outstanding | the system test resets the flash model with the collector. The collector's specification lets completions of commands issued before its reset arrive and be logged, but a new COPY can reuse a flash tag that the old one still has outstanding, and a shard can still hold a remap request whose GC tag the new collector issues again. Neither was seen in 29 collector resets, and neither specification says what firmware must do first |
+| Bzura-GC and Bzura-AWC: a reset of a busy collector while a shard holds a remap request | a shard still answers a remap accepted before the collector's reset, and no register shows such remaps. If the new collector has meanwhile given that GC tag to a copy of an LPN of the same shard, the old answer is taken for the new copy's, its entry is freed early, and a LANDED answer whose new remap is then DROPPED can leave the victim STUCK. `sys_cuts 21` in the long list (`make system-long`) reproduces it with APPLY_PAUSE held across the reset and fails. A collector stopped with CTRL.ENABLE cleared that shows STATUS.IDLE has nothing outstanding, and in the 38 resets of busy collectors in the two system lists every old answer came before the new collector's first copy. A fix needs Bzura-AWC to show its unanswered GC requests in a register |
