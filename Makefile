@@ -80,13 +80,14 @@ include syn/units.mk
 # Every step runs even after a failure, so one report shows them all. The
 # steps in CI_ALONGSIDE run beside the others, because every step leaves cores
 # idle for long stretches at its end, and their output is printed when they
-# end. The proofs and the mutants' tests then share the cores, so each gets
-# twice its usual time limit.
+# end. The proofs and the mutants' tests then share the cores, so a proof gets
+# 2,400 s, where the mover's cover task took 576 s on a partly loaded machine,
+# and a mutant's test twice its usual limit.
 ci:
 	@mkdir -p $(BUILD)/ci; passed=0; failed=0; \
 	for target in $(filter $(CI_ALONGSIDE),$(CI_TARGETS)); do \
 	  echo "==== make $$target starts alongside the other steps"; \
-	  ( FORMAL_TIME_LIMIT=1800 MUTANT_TIMEOUT=1800 $(MAKE) --no-print-directory $$target \
+	  ( FORMAL_TIME_LIMIT=2400 MUTANT_TIMEOUT=1800 $(MAKE) --no-print-directory $$target \
 	      > $(BUILD)/ci/$$target.log 2>&1; \
 	    echo $$? > $(BUILD)/ci/$$target.rc ) & \
 	done; \

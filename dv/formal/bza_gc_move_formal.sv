@@ -275,6 +275,13 @@ module bza_gc_move_formal (
     assume (!sc_mv_shard[1]);
     assume (remap_rsp_valid[3:2] == 2'b00);
     assume (cr_max_inflight != '0);
+`ifdef COVER
+`ifdef STRAYS
+    // Keep one entry and no freeze, which is all that the stray covers need
+    assume (cr_max_inflight == BZA_GC_INFLIGHT_W'(1));
+    assume (!cr_frozen);
+`endif
+`endif
   end
 
   // Own record of the entries in use
@@ -403,6 +410,8 @@ module bza_gc_move_formal (
   logic [3:0] remaps;
   wire e1_here = u_dut.e1_valid && u_dut.e1_known;
 
+  // The covers need none of the induction helpers, so the cover tasks leave them out.
+`ifndef COVER
   always @(*) begin
     if (rst_n && started) begin
       // Queue pointers
@@ -528,6 +537,7 @@ module bza_gc_move_formal (
       end
     end
   end
+`endif
 
   // Start nothing while frozen
   // A valid that rises, or a new request behind a transfer, must come from a
@@ -565,11 +575,12 @@ module bza_gc_move_formal (
 
   always @(*) begin
     if (rst_n && started) begin
+`ifndef STRAYS
       cover (held == '1);
       cover (u_dut.e1_retry);
       cover (reused && mv_fl_valid);
       cover (cr_frozen && remap_req_valid[0]);
-`ifdef STRAYS
+`else
       cover (u_dut.pick[0] && !u_dut.cpl_known && ent_state[u_dut.cpl_index] == ENT_COPYING);
       cover (u_dut.pick[1] && !u_dut.answer_known[0] &&
              ent_state[u_dut.g_answer[0].ans_index] == ENT_REMAPPING &&
