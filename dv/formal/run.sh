@@ -133,7 +133,7 @@ for job in "${jobs[@]}"; do
   elif [ "$task" = prove ] && grep -q 'returned PASS' "$log"; then
     echo "PASS: $name: proved by PDR ($engine)"
     passed=$((passed + 1))
-  elif [ "$task" = cover ]; then
+  elif [ "$(option "$root/dv/formal/$setup.sby" "$task" mode)" = cover ]; then
     count=$(grep -c 'Reached cover statement' "$log")
     last=$(grep 'Reached cover statement' "$log" | sed 's/.* in step \([0-9]*\) .*/\1/' | sort -n | tail -n 1)
     echo "PASS: $name: $count covers reached, the last at step $last of $depth ($engine)"
