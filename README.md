@@ -93,8 +93,9 @@ make gls         # synthesized netlists of the three blocks in the simulator, an
 make pnr         # layout of the units of the three blocks at both corners, and equivalence of the routed netlists (outside CI)
 ```
 
-`.ci/run` installs what is missing and runs `make ci`, which took 47
-minutes on eight cores in its last run from a clean clone. Lint, elaboration,
+`.ci/run` installs what is missing and runs `make ci`, which took 35
+minutes (2,121 s) on eight cores in its last run from a clean clone, with the
+proofs done after 1,469 s. Lint, elaboration,
 the proofs and the mutants run alongside the tests and coverage. The unit tests
 and the mutants' tests build with the simulator of `make test`, which took the
 whole mutant table from 2,632 s to 708 s with four jobs, and each mutant's
@@ -315,8 +316,8 @@ through `sw/bza_gc_regs.h`.
 | ERASE after the three conditions hold (fence acknowledge) | 64 cycles | 2 cycles | `make test` (`gc_targets`) |
 | Power-cut campaign | 500 cut points, no mismatch | 500 cut points, no mismatch | `make test` (`gc_cut_campaign`) |
 | Top-level tests | all pass | 86 of 86, and 10 of 10 with a real Bzura-AWC as shard 0 | `make test` |
-| System test, four Bzura-AWC shards under the collector | at least 50 power cuts, no mismatch, every run collects | 55 cuts and 11 collector resets in 11 runs, no mismatch; 347 superblocks erased and freed, 284 opened again for host writes or destinations | `make test` (`sys_cuts`, `dv/sys_tb`) |
-| Longer system test | more cuts than `make test`, no mismatch | 72 cuts and 18 collector resets in 6 runs, no mismatch; 356 superblocks erased and freed | `make system-long` |
+| System test, four Bzura-AWC shards under the collector | at least 50 power cuts, no mismatch, every run collects | 58 cuts and 20 collector resets in 13 runs, no mismatch, each reset with flash commands and remaps outstanding; 425 superblocks erased and freed, 352 opened again for host writes or destinations | `make test` (`sys_cuts`, `dv/sys_tb`) |
+| Longer system test | more cuts than `make test`, no mismatch | 72 cuts and 18 collector resets in 6 runs, no mismatch; the seventh run, `sys_cuts 21`, fails on the known issue of a busy collector's reset while a shard holds a remap | the long list of `make system-long`, run by `dv/sys_tb/run.sh` |
 | Synthesized netlist in the top-level harness | one test passes | `gc_smoke` and `gc_random` (seed 1) pass | `make gls` |
 | Control outputs known after reset from unknown state | all | 15 of 15, in all 2,417 samples | `make gls` |
 | Line and branch coverage of the collector's RTL | 90% each, every plan cover point reached | 100.0% lines, 99.9% branches, 5 unreachable points excluded with reasons, 9 of 9 cover points | `make coverage` |
