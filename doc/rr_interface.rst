@@ -60,11 +60,14 @@ layer is connected, through its entry (``c``, ``s``), to bit ``(i + s) mod
 have even parity.
 
 The entries of each layer are listed in a fixed order, which is also the
-decoder's processing order and the index ``e`` used below. The table is the
-constant include ``rtl/include/bza_rr_code.vh``, written by
-``dv/code/gen_code.py`` from a fixed seed. The script checks every rule above
-and lists, for each layer, the parity column it shares with the next layer
-first and the one it shares with the previous layer last.
+decoder's processing order and the index ``e`` used below. The table below
+gives every entry as column:shift. It and the constant include
+``rtl/include/bza_rr_code.vh`` are written by ``dv/code/gen_code.py`` from a
+fixed seed. The script checks every rule above and lists, for each layer, the
+parity column it shares with the next layer first and the one it shares with
+the previous layer last.
+
+.. include:: rr_code_table.rst
 
 Ports
 -----
@@ -78,6 +81,11 @@ Signal                Dir    Bits   Meaning
 ``clk``               in     1      clock
 ``rst_n``             in     1      asynchronous reset, active low
 ====================  =====  =====  ==========================================
+
+``rst_n`` must be released synchronously to ``clk``. A reset of the block
+alone, while its neighbours run, must also be asserted synchronously to
+``clk``, because an asynchronous assertion can change an output's valid and
+payload inside the receiver's sampling window.
 
 Request input
 ~~~~~~~~~~~~~
@@ -210,7 +218,8 @@ SOFT_READS, RETRY_MAX and RETRY_STEPS. A later register write applies to later
 requests only, so one soft set never mixes two settings. The retry table is
 not copied. A command carries the offsets that the table held when the
 command was formed, at least one cycle before it is offered, and a command
-that waits on the port keeps them. A table write therefore reaches the
+that waits on the port keeps them. The next command can be formed while the
+one before it waits on the port. A table write therefore reaches the
 commands formed after it. Because the commands of a soft set read the best
 step's offsets one at a time, a rewrite of that step during the set moves the
 rest of the set, so you should rewrite a page type's table only while no job

@@ -319,6 +319,28 @@ def write_header(path, z, layers, info, order, seed, small, shuffle):
         f.write("\n".join(lines) + "\n")
 
 
+def write_rst(path, layers, order, seed, small, shuffle):
+    width = 66
+    lines = header_lines("..", seed, small, shuffle) + [""]
+    rule = "=====  =======  " + "=" * width
+    lines += [rule, "Layer  Entries  Column:shift of each entry, in processing order", rule]
+    for layer in range(layers):
+        cells = [f"{col}:{shift}" for col, shift in order[layer]]
+        rows = [[]]
+        for cell in cells:
+            if rows[-1] and len(", ".join(rows[-1] + [cell])) + 1 > width:
+                rows.append([])
+            rows[-1].append(cell)
+        for i, row in enumerate(rows):
+            text = ", ".join(row) + ("," if i < len(rows) - 1 else "")
+            first = f"{layer:<5}  {len(cells):<7}" if i == 0 else " " * 14
+            lines.append(f"{first}  {text}")
+    lines.append(rule)
+    os.makedirs(os.path.dirname(path), exist_ok=True)
+    with open(path, "w") as f:
+        f.write("\n".join(lines) + "\n")
+
+
 def build(seed, spec, shuffle):
     z, layers, info = spec["z"], spec["layers"], spec["info"]
     rng = random.Random(seed)
@@ -342,7 +364,7 @@ def main():
     parser.add_argument("--words", type=int, default=8, help="random words encoded in the self-check")
     parser.add_argument("--shuffle", action="store_true",
                         help="leave the middle of each layer in random order, for hazard tests")
-    parser.add_argument("--out", help="write both tables into this folder instead")
+    parser.add_argument("--out", help="write the tables into this folder instead")
     args = parser.parse_args()
     spec = SMALL if args.small else FULL
     z, layers, info = spec["z"], spec["layers"], spec["info"]
@@ -368,19 +390,28 @@ def main():
         return 1
 
     # Write the tables
+    # The small code of the proofs is not documented, so it gets no RST table.
     if args.out:
         vh = os.path.join(os.path.abspath(args.out), "bza_rr_code.vh")
         hdr = os.path.join(os.path.abspath(args.out), "rr_code_table.h")
+        rst = os.path.join(os.path.abspath(args.out), "rr_code_table.rst")
     elif args.small:
         vh = os.path.join(root, "dv", "code", "small", "bza_rr_code.vh")
         hdr = os.path.join(root, "dv", "code", "small", "rr_code_table.h")
+        rst = None
     else:
         vh = os.path.join(root, "rtl", "include", "bza_rr_code.vh")
         hdr = os.path.join(root, "dv", "rr_model", "rr_code_table.h")
+        rst = os.path.join(root, "doc", "rr_code_table.rst")
     write_verilog(vh, z, layers, info, order, args.seed, args.small, args.shuffle)
     write_header(hdr, z, layers, info, order, args.seed, args.small, args.shuffle)
-    print(f"gen_code: wrote {vh} and {hdr}" if args.out else
-          f"gen_code: wrote {os.path.relpath(vh, root)} and {os.path.relpath(hdr, root)}")
+    written = [vh, hdr]
+    if rst:
+        write_rst(rst, layers, order, args.seed, args.small, args.shuffle)
+        written.append(rst)
+    if not args.out:
+        written = [os.path.relpath(path, root) for path in written]
+    print(f"gen_code: wrote {', '.join(written)}")
     return 0
 
 
