@@ -165,11 +165,12 @@ Flash command and completion
 Completions may come in any order. A COPY has tag ``{0, entry}``, where
 ``entry`` is its in-flight entry, a LOAD_P2L has tag 0x100 and an ERASE 0x101.
 At most one LOAD_P2L and one ERASE are outstanding at a time, and a COPY tag
-is used again only after its completion. A completion whose tag is not
-outstanding is logged (UNKNOWN_FTAG) and dropped. ``fcpl_ready`` can be low
-while the mover is busy. A COPY completion with status ERASE_FAIL is handled
-as PROGRAM_FAIL, and a LOAD_P2L or ERASE completion with any status other than
-PASS is a failure of that command.
+is used again only after its completion. A command is outstanding from its
+``fcmd`` transfer. A completion whose tag is not outstanding, including the
+tag of a COPY that has not yet been transferred, is logged (UNKNOWN_FTAG) and
+dropped. ``fcpl_ready`` can be low while the mover is busy. A COPY completion
+with status ERASE_FAIL is handled as PROGRAM_FAIL, and a LOAD_P2L or ERASE
+completion with any status other than PASS is a failure of that command.
 
 Remap ports
 ~~~~~~~~~~~
@@ -223,7 +224,7 @@ Summary reads            8 beats (128 bytes, 32 entries), IDs 0 to 3
 L2P reads                1 beat, IDs 4 to 15
 ID reuse                 only after the last beat of the read returned
 Outstanding              at most 16 reads, 4 summary and 12 L2P
-``axi_rready``           high whenever the collector is out of reset
+``axi_rready``           high from the second cycle after reset
 =======================  ===================================================
 
 Read data of different IDs may interleave. An error response on a summary
@@ -236,8 +237,8 @@ APB4 slave
 
 ``psel``, ``penable``, ``pwrite``, ``paddr[11:0]``, ``pwdata[31:0]``,
 ``pstrb[3:0]``, ``pprot[2:0]`` in, and ``pready``, ``prdata[31:0]``,
-``pslverr`` out. Transfers complete with no wait state. ``pready`` is low only
-in reset. ``pprot`` is ignored.
+``pslverr`` out. Transfers complete with no wait state. ``pready`` is low in
+reset and in the first cycle after it. ``pprot`` is ignored.
 
 Power and interrupt
 ~~~~~~~~~~~~~~~~~~~
@@ -311,12 +312,14 @@ the collector's own units) are applied in an order that is free, and their
 effect on the count is the same in every order.
 
 After reset the table is swept to ABSENT with a count of 0, which takes about
-1,030 cycles. STATUS.INIT_DONE rises at the end of the sweep, and no input is
-ready and no table access starts before it. CTRL.HOLD is set by the reset, so
-the release and seal inputs stay not ready after the sweep until firmware has
-mounted the table and cleared HOLD. Firmware mounts the table by declaring
-every superblock with table operations, then writes HEAD_SEQ and all four
-FLOOR registers, and clears HOLD (usually in the same write that sets
+1,030 cycles. STATUS.INIT_DONE rises at the end of the sweep. The release,
+seal and grant inputs are not ready and no table access starts before it.
+Flash completions and remap answers are taken during the sweep, logged and
+dropped, so answers from before the reset drain. CTRL.HOLD is set by the
+reset, so the release and seal inputs stay not ready after the sweep until
+firmware has mounted the table and cleared HOLD. Firmware mounts the table by
+declaring every superblock with table operations, then writes HEAD_SEQ and all
+four FLOOR registers, and clears HOLD (usually in the same write that sets
 CTRL.ENABLE).
 
 Collection
@@ -447,7 +450,10 @@ ERASE_FAIL and sets IRQ bit 3. One erase is outstanding at a time.
 
 No in-flight entry can name an ERASING superblock, because the finish waits
 for the victim's entries, and the destinations of copies come from the GC open
-superblock, which is never a victim.
+superblock, which is never a victim while it is open. The allocator may seal
+it once its last PPA is granted, while copies into it are still in flight. As
+a victim it can then need a rescan for the MUs whose remaps had not yet
+landed, and with RESCAN_LIMIT 0 it becomes STUCK.
 
 Recount
 ~~~~~~~
@@ -483,17 +489,20 @@ again the releases of every record after the checkpointed head. A count taken
 from the L2P table after replay, as a recount gives it, is therefore one low
 for each such release still to arrive, and firmware must add them.
 
-A reset of the collector alone, while the shards run, drops its in-flight
+A reset of the collector alone, while the shards run, must be asserted as well
+as released synchronously to ``clk``. The remap request ports change their
+payload when the queue's read pointer resets, so an asynchronous assertion can
+hand a shard a remap that mixes two entries. Such a reset drops its in-flight
 entries, its victims and its free FIFO. Answers and completions that arrive
 afterwards for unknown tags are logged and dropped. The destinations of those
 copies stay counted in their superblock until firmware recounts it, and a
 victim in progress stays VICTIM in firmware's rebuilt table unless firmware
 declares it otherwise. After the reset firmware must write all four FLOOR
 registers before any victim can take an erase-wait entry. Releases and seals
-wait in the shards until firmware has rebuilt the table and cleared
-CTRL.HOLD, which the reset sets. A release that firmware lets in while an
-entry is still ABSENT is logged (RELEASE_STATE) and counted there, and a
-later table write overwrites that count.
+wait in the shards until firmware has rebuilt the table and cleared CTRL.HOLD,
+which the reset sets. A release that firmware lets in while an entry is still
+ABSENT is logged (RELEASE_STATE) and counted there, and a later table write
+overwrites that count.
 
 A collector that firmware has stopped by clearing CTRL.ENABLE and that shows
 STATUS.IDLE has no flash command and no remap request outstanding, so a
@@ -597,14 +606,13 @@ Registers
 
 The registers are 32 bits wide. Unmapped addresses, reads of write-only
 registers and writes to read-only registers complete with PSLVERR, and such a
-read returns 0. PSTRB selects the bytes written, and a byte whose strobe is low
-keeps its value (a pulse or command field in such a byte reads as 0). A
-refusal is judged on the value the register would hold after the byte merge.
-``pready`` is also low in the first cycle after reset. A 64-bit register is
-read as LO then HI. Reading LO returns the committed low half and captures the
-high half in a holding register of that pair, which the HI read returns.
-Writing LO stages the low half, and writing HI commits both halves at once, so
-the collector never sees half of a new value.
+read returns 0. PSTRB selects the bytes written, and a byte whose strobe is
+low keeps its value (a pulse or command field in such a byte reads as 0). A
+refusal is judged on the value the register would hold after the byte merge. A
+64-bit register is read as LO then HI. Reading LO returns the committed low
+half and captures the high half in a holding register of that pair, which the
+HI read returns. Writing LO stages the low half, and writing HI commits both
+halves at once, so the collector never sees half of a new value.
 
 ===========  ===================  ======  =================================================
 Offset       Name                 Access  Fields (reset value)
@@ -656,7 +664,7 @@ Offset       Name                 Access  Fields (reset value)
 0x108        CNT_PASSES           RO      selection passes ended
 0x10C        CNT_VICTIMS          RO      victims claimed
 0x110        CNT_VALID_MUS        RO      valid MUs found by scans and recounts
-0x114        CNT_COPIES           RO      COPY commands issued
+0x114        CNT_COPIES           RO      COPY commands, at their ``fcmd`` transfer
 0x118        CNT_LANDED           RO      LANDED answers
 0x11C        CNT_DROPPED          RO      DROPPED answers
 0x120        CNT_REMAP_ERRORS     RO      ERROR answers
@@ -671,15 +679,19 @@ Offset       Name                 Access  Fields (reset value)
 ===========  ===================  ======  =================================================
 
 The counters are 32 bits, wrap, and clear on CTRL.CLEAR_COUNTERS. They read 0
-in the cycle after the clear and count the events from that cycle on. An
-event in the same cycle as a write of 1 to its IRQ_STATUS bit leaves the bit
-set. A write of
-HEAD_SEQ_HI or FLOOR_HI takes effect in the following cycle, and
-STATUS.FLOORS_OK shows the last floor written within 4 cycles. STATUS.IDLE is
-high while no victim is in progress, no scan or recount runs and the
-erase-wait queue is empty. IRQ_STATUS bits are set by their event and cleared
-by writing 1. ``irq`` is high while any bit is set in both IRQ_STATUS and
-IRQ_ENABLE.
+in the cycle after the clear and count the events from that cycle on. An event
+in the same cycle as a write of 1 to its IRQ_STATUS bit leaves the bit set. A
+write of HEAD_SEQ_HI or FLOOR_HI takes effect in the following cycle, and
+STATUS.FLOORS_OK shows the last floor written within 4 cycles. A COPY_RETRY
+write applies to every failed COPY whose completion is transferred in the
+write's access cycle or later, and a failure taken earlier and still queued in
+the collector may be judged with either value. A MAX_INFLIGHT write applies to
+the entries taken from the cycle after its access cycle. Entries in use are
+kept when MAX_INFLIGHT is lowered below their number, and no entry is taken
+until fewer are in use. STATUS.IDLE is high while no victim is in progress, no
+scan or recount runs and the erase-wait queue is empty. IRQ_STATUS bits are
+set by their event and cleared by writing 1. ``irq`` is high while any bit is
+set in both IRQ_STATUS and IRQ_ENABLE.
 
 Table access
 ~~~~~~~~~~~~
