@@ -79,7 +79,8 @@ A descriptor whose count is 0 or above 32, or whose range crosses its chunk
 completion with status INVALID. ``desc_ready`` is low until the journal has
 started (see Journal start), while CTRL.INTAKE_EN is 0, while the ring lacks
 room for the summary reserve, while the block is fatal, after a power failure
-has been taken, and in reset. Descriptors are taken in order. A write waits at
+has been taken, while a write held in the intake waits for a slot or shadow
+rows, and in reset. Descriptors are taken in order. A write waits at
 the intake for a free slot, and descriptors behind it wait too.
 
 The host tag is opaque to the block. Tags of commands in flight need not be
@@ -173,14 +174,20 @@ Completions may come in any order. A completion whose tag is not outstanding
 is logged (UNKNOWN_PROG_TAG) and dropped. The completion's PPA must be the
 request's PPA.
 
-A failed program retires its PPA (the PPA is released with reason RETIRED
-once a RELEASE record naming it is durable), takes a new PPA and is reissued
-with the same tag. When a command's failures exceed RETRY_LIMIT it is aborted:
-it issues nothing more, waits for all its outstanding programs, releases all
-its PPAs with reason ROLLED_BACK once its RELEASE record is durable, and
-completes with PROGRAM_FAIL. Its L2P entries never change. Its rollback
-waits until its prefetch of the old entries is complete, so no late prefetch
-can touch a slot that has been reused. While failed PPAs
+A failed program retires its PPA (the PPA is released with reason RETIRED once
+a RELEASE record naming it is durable), takes a new PPA and is reissued with
+the same tag. Each failure is compared with RETRY_LIMIT as it stands in the
+cycle after the completion's transfer. When a command's failures exceed
+RETRY_LIMIT it is aborted. It takes no PPA after the first rising edge that
+follows the aborting completion's transfer, waits for all its outstanding
+programs, releases all its PPAs with reason ROLLED_BACK once its RELEASE
+record is durable, and completes with PROGRAM_FAIL. Its L2P entries never
+change. Its rollback waits until its prefetch of the old entries is complete,
+so no late prefetch can touch a slot that has been reused. Requests that took
+their PPA at or before that edge can still be issued, and their PPAs are
+rolled back or retired with the others. They wait in the block's request queue
+of 4 entries, so while ``prog_req_ready`` is high they are all issued by the
+fifth rising edge after the aborting completion's transfer. While failed PPAs
 wait in a full retire queue, ``prog_cpl_ready`` may stay low.
 
 Release output
@@ -235,7 +242,8 @@ the commits. It lands only if the L2P entry still holds the source PPA. It
 then maps the destination and releases the source (GC_SOURCE). Otherwise it
 is dropped and the destination is released (GC_DROPPED). A request with equal
 source and destination, or with either PPA 0xFFFFFFFF, is answered ERROR and
-logged without a journal record.
+logged without a journal record. GC tags are opaque to the block and need not
+be unique, like host tags.
 
 ``gc_req_ready`` stays low until the journal has started (see Journal start),
 because a record sequenced before that would carry the reset sequence number.
@@ -263,8 +271,8 @@ APB4 slave
 
 ``psel``, ``penable``, ``pwrite``, ``paddr[11:0]``, ``pwdata[31:0]``,
 ``pstrb[3:0]``, ``pprot[2:0]`` in, and ``pready``, ``prdata[31:0]``,
-``pslverr`` out. Transfers complete with no wait state. ``pready`` is low only
-in reset. ``pprot`` is ignored.
+``pslverr`` out. Transfers complete with no wait state. ``pready`` is low in
+reset and in the first cycle after it. ``pprot`` is ignored.
 
 AXI4 master
 ~~~~~~~~~~~
@@ -286,8 +294,8 @@ Write IDs                0 for journal writes, 1 for L2P writes, 2 for
                          replay writes
 Outstanding              at most 16 reads and 16 writes
 Bursts                   never cross a 4 KiB boundary
-``axi_rready``           high whenever the block is out of reset
-``axi_bready``           high whenever the block is out of reset
+``axi_rready``           high from the second cycle after reset
+``axi_bready``           high from the second cycle after reset
 =======================  ===================================================
 
 Responses on one write ID return in order, as AXI requires. Read data of
@@ -295,8 +303,11 @@ different IDs may interleave. An error response on any write (journal or L2P)
 is fatal: the block logs AXI_WRITE_ERROR, sets STATUS.FATAL and IRQ bit 0,
 closes the intake, and waits for reset. An error response on a read of a host
 read gives that read a READ_ERROR completion. An error response on an L2P
-read of a prefetch, of the apply engine or of replay is fatal in the same way
-and is logged as AXI_READ_ERROR with host tag 0.
+read of a prefetch or of the apply engine is fatal in the same way and is
+logged as AXI_READ_ERROR with host tag 0. Nothing derived from the failed read
+is used, and no later record is sequenced, completed or applied, as after a
+journal write error. Errors on replay's reads are given in the Replay
+section.
 
 The AXI interconnect and the DRAM controller must be reset together with the
 block, because responses to transactions issued before a reset cannot be
@@ -525,25 +536,32 @@ Checkpoints
 Firmware keeps a copy of the L2P table and a checkpointed head (HEAD_OFF,
 HEAD_SEQ) such that the copy holds exactly the effect of every record before
 the head. The applied pointer (APPLIED_OFF, APPLIED_SEQ) names the next record
-to apply, and it advances in order at each apply's write response. RELEASE
-records are not applied to the table, but the pointer stops at one until all
-its PPAs have left the release port, so a checkpoint never passes a record
-whose releases would be lost at a power cut. A finished RELEASE record is
-passed when a later record is applied, or once no record is in flight, none
-waits to be applied and no release is pending, when the pointer moves to the
-durable tail. A checkpoint taken while the pointer waits at a finished
-RELEASE record is still correct, because replay only releases that record's
-PPAs again, as the Release output section allows.
+to apply. It advances in order, past a record once the record's L2P write
+response, if it has one, has returned and its last release has been taken on
+the release port. RELEASE records are not applied to the table, but the
+pointer likewise stops at one until all its PPAs have been taken on the
+release port, so a checkpoint never passes a record whose releases would be
+lost at a power cut. A finished RELEASE record is passed when a later record
+is applied, or once no record is in flight, none waits to be applied and no
+release is pending, when the pointer moves to the durable tail. A checkpoint
+taken while the pointer waits at a finished RELEASE record is still correct,
+because replay only releases that record's PPAs again, as the Release output
+section allows.
 
 The usual checkpoint is incremental. Firmware reads the journal records from
 the old head up to the applied pointer, applies each COMMIT and landed GC
 record to its copy in sequence order, and then writes the applied pointer as
-the new head. Applies continue meanwhile. A full copy of the table can be
-taken instead by setting CTRL.APPLY_PAUSE, which stops new L2P applies at a
-record boundary (STATUS.APPLY_PAUSED is set once none is in flight), copying
-the table, writing the applied pointer as the head and clearing the bit.
-While the bit is set, commits stop once the backlog is full and overlapping
-reads wait.
+the new head. Applies continue meanwhile, so APPLIED_OFF and APPLIED_SEQ can
+move between two reads, and a head whose offset and sequence number disagree
+makes the next replay stop at once with reason 4. To read the pointer as one
+value, read APPLIED_OFF, APPLIED_SEQ_LO, APPLIED_SEQ_HI and APPLIED_OFF again,
+and repeat until both offsets agree. This works because the pointer never
+moves back and cannot pass a whole lap of the ring between two reads. A full
+copy of the table can be taken instead by setting CTRL.APPLY_PAUSE, which
+stops new L2P applies at a record boundary (STATUS.APPLY_PAUSED is set once
+none is in flight), copying the table, writing the applied pointer as the head
+and clearing the bit. While the bit is set, commits stop once the backlog is
+full and overlapping reads wait.
 
 Replay from a head taken either way applies each record once. Applying a
 record twice leaves the same L2P table.
@@ -568,8 +586,9 @@ steps:
    after it. An ended read releases its lock and is never completed. Its
    table read may still appear on the AXI port after the take edge, and its
    data are then discarded. Queued and stepped-aside reads are never
-   completed either.
-   Program completions are accepted and dropped.
+   completed either. Program completions are still accepted. One handed
+   over at the take edge or later is dropped, and every earlier one is
+   handled as usual.
 #. Drain. Every record already sequenced is written and waits for its write
    responses, so no sequence number is skipped.
 #. Apply. The durable records not yet applied are written to the L2P table
@@ -592,16 +611,28 @@ steps:
 #. Done. When the summary is durable, or none was needed, and the apply step
    has finished, ``quiesce_done`` rises.
 
-The whole sequence ends within 4,096 cycles of ``power_fail_n`` falling,
-provided the memory takes every AXI request (AW, W or AR) within 2 cycles of
-its valid and returns the response of every write within 110 cycles of the
-write's last data beat and the last data beat of every read within 110 cycles
-of its address, whatever ``cpl_ready`` does. While a replay runs, and after a
-fatal AXI error, ``quiesce_done`` rises once every outstanding transaction has
-finished, because no record can become durable. Otherwise, if the journal has
-not started, ``quiesce_done`` rises at the freeze and nothing is written.
-Firmware must discard any unfinished table copy after a power failure and keep
-its previous checkpoint and head.
+The whole sequence ends within 4,096 cycles of the take edge, provided the
+memory takes every AW, W and AR transfer at the latest on the second rising
+edge after its valid rises, returns the response of every write within 110
+cycles of the write's last data beat and the last data beat of every read
+within 110 cycles of its address, whatever ``cpl_ready`` does.
+
+.. measured figures
+
+With DEBOUNCE 255, 16 chained GC records in the backlog and 64 ready 32-MU
+writes, a memory at those limits (every transfer on the second edge, answers
+after 108 cycles) ended the sequence 4,212 to 4,238 cycles after
+``power_fail_n`` fell, that is within about 3,980 cycles of the take edge, and
+the DRAM model at 100 cycles with 25% backpressure within 3,943 cycles of the
+fall.
+
+While a replay runs, ``quiesce_done`` rises once every outstanding
+transaction has finished, because no record can become durable. After a
+fatal AXI error, ``quiesce_done`` rises only when the units have stopped and
+nothing is outstanding, and no AXI request follows it. Otherwise, if the
+journal has not started, ``quiesce_done`` rises 2 cycles after the take edge
+and nothing is written. Firmware must discard any unfinished table copy after
+a power failure and keep its previous checkpoint and head.
 
 A power loss without a taken power failure (a hard cut, or hold-up energy that
 ends before ``quiesce_done``) may tear the record being written. Replay then
@@ -638,22 +669,28 @@ Code  Stop reason
 7     power failure taken during replay
 ====  ======================================================
 
-A walk that comes back to the head after a full lap stops there with reason
-3 and zeroes nothing. A walk that stops at the head record itself zeroes the
+A walk that comes back to the head after a full lap stops there with reason 3
+and zeroes nothing. A walk that stops at the head record itself zeroes the
 whole ring. After a fatal error nothing is zeroed, REPLAY_DONE is set once
-every transaction has finished, and the pointers are not moved.
+every transaction has finished, and the pointers are not moved. An error
+response on any replay read, whether or not its beat is used, stops the walk
+with reason 6 and sets FATAL. It is logged only as REPLAY_STOP with reason 6,
+whether the read was of the ring or of the L2P table. An error response on a
+zeroing write sets FATAL and keeps the walk's stop reason, so firmware checks
+STATUS.FATAL after a replay. CTRL.APPLY_PAUSE does not hold replay's applies.
 
 Once the walk has stopped, the tail and next sequence number are the stop
 point, and the durable and applied pointers name it as well. A power failure
 taken during replay stops the walk, lets every outstanding AXI transaction
-finish, writes nothing more to the journal and raises ``quiesce_done``. The
-stop point then still names the record being applied, so the next replay
-applies it again and may repeat some of its releases. A power failure during
-the zeroing keeps the walk's stop point and sets reason 7. Before it reports
-completion it overwrites the ring from the stop point up to the head with
-zero beats, so that no record of an earlier lap beyond a torn record can be
-taken for a valid one by a later replay. The intake and the GC port stay
-closed until the head leaves room for the full summary reserve.
+finish, writes nothing more to the journal and raises ``quiesce_done``. A
+replay stopped this way (reason 7) sets neither STATUS.REPLAY_DONE nor IRQ
+bit 4. The stop point then still names the record being applied, so the next
+replay applies it again and may repeat some of its releases. A power failure
+during the zeroing keeps the walk's stop point and sets reason 7. Before it
+reports completion it overwrites the ring from the stop point up to the head
+with zero beats, so that no record of an earlier lap beyond a torn record
+can be taken for a valid one by a later replay. The intake and the GC port
+stay closed until the head leaves room for the full summary reserve.
 
 Reset
 -----
@@ -663,9 +700,13 @@ and no port accepts a transfer. Reset clears every slot, lock, queue, counter
 and register to its reset value. The state after reset does not depend on the
 traffic that was in flight. The first transfer offered in the first cycle
 after ``rst_n`` rises is handled normally, but the intake and the GC port stay
-closed until the journal has started, and the intake also until
-CTRL.INTAKE_EN is set. A descriptor or GC request offered in the meantime
-waits at its port.
+closed until the journal has started, and the intake also until CTRL.INTAKE_EN
+is set. A descriptor or GC request offered in the meantime waits at its port.
+
+A reset given to the block alone, while its neighbours run, must also be
+asserted synchronously to ``clk``. An asynchronous assertion can change an
+output's valid and payload inside the receiver's sampling window, for example
+a program request whose payload swings to another entry of its queue.
 
 A reset abandons every GC request that was accepted and not yet answered, and
 no ``gc_rsp`` ever comes for it. A durable GC record of such a request is
@@ -678,10 +719,11 @@ Registers
 ---------
 
 The registers are 32 bits wide on the APB4 port. Unmapped addresses, reads of
-write-only registers and writes to read-only registers complete with
-PSLVERR, and such a read returns 0. PSTRB selects the bytes written. A 64-bit
-value is read as LO then HI. Reading LO captures HI in a holding register,
-which the HI read returns, so the pair is consistent.
+write-only registers and writes to read-only registers complete with PSLVERR,
+and such a read returns 0. PSTRB selects the bytes written. A 64-bit value is
+read as LO then HI. For the read-only pairs, reading LO captures HI in a
+holding register, which the HI read returns, so the pair is consistent.
+HEAD_SEQ_HI reads the register itself.
 
 ===========  ==================  ======  ======================================================
 Offset       Name                Access  Fields (reset value)
@@ -725,12 +767,12 @@ Offset       Name                Access  Fields (reset value)
 0x074        ERRLOG_POP          WO      [0] pop the oldest entry, [1] clear OVERFLOW
 0x078        OUTSTANDING         RO      [4:0] AXI reads, [12:8] AXI writes outstanding
 0x07C        ROWS_FREE           RO      [9:0] free shadow rows (512)
-0x080        CNT_WRITES          RO      write descriptors accepted
-0x084        CNT_READS           RO      read descriptors accepted
+0x080        CNT_WRITES          RO      write descriptors that took a slot
+0x084        CNT_READS           RO      read descriptors that left the intake
 0x088        CNT_INVALID         RO      descriptors refused as invalid
 0x08C        CNT_COMMITS         RO      COMMIT records made durable
-0x090        CNT_GC_LANDED       RO      GC remaps landed
-0x094        CNT_GC_DROPPED      RO      GC remaps dropped
+0x090        CNT_GC_LANDED       RO      GC records applied that landed
+0x094        CNT_GC_DROPPED      RO      GC records applied that were dropped
 0x098        CNT_PROG_FAILS      RO      failed program completions
 0x09C        CNT_RETIRED         RO      PPAs retired
 0x0A0        CNT_ABORTS          RO      commands aborted
@@ -745,13 +787,41 @@ Offset       Name                Access  Fields (reset value)
 STATUS.INTAKE_OPEN is INTAKE_EN and not FATAL and not PF_TAKEN, while the
 journal has started and the ring has room for the full summary reserve. A
 CTRL write that starts the journal a second time is refused, as the Journal
-start section states. The counters
-are 32 bits, wrap, and clear on CTRL.CLEAR_COUNTERS, so the next read returns
-0 unless a new event has been counted. The read-only pointer registers reset
-to 0, except DURABLE_SEQ, which resets to all ones (no record durable). FATAL is set by any AXI
-write error response and stays until reset. IRQ_STATUS bits are set by their
-event and cleared by writing 1. ``irq`` is high while any bit is set in both
-IRQ_STATUS and IRQ_ENABLE.
+start section states. The read-only pointer registers reset to 0, except
+DURABLE_SEQ, which resets to all ones (no record durable). FATAL is set by
+every fatal AXI error and stays until reset. IRQ_STATUS bits are set by their
+event and cleared by writing 1. An event in the same cycle as a write of 1 to
+its IRQ_STATUS bit leaves the bit set. ``irq`` is high while any bit is set in
+both IRQ_STATUS and IRQ_ENABLE.
+
+The counters are 32 bits, wrap, and clear on CTRL.CLEAR_COUNTERS. A clear
+drops every count made at or before the rising edge that ends the write's
+access phase and keeps every later one. Each counter counts its event at the
+rising edge given below, so, for example, a program failure handed over at
+the clear's edge or one cycle before it is counted after the clear. Records
+that replay applies, and their releases, are counted only in CNT_REPLAYED.
+
+==================================  ==============================================
+Counter                             Counted at the rising edge
+==================================  ==============================================
+CNT_WRITES                          after the write takes its slot
+CNT_READS                           after the read leaves the intake
+CNT_INVALID                         after the descriptor's turn at the intake
+CNT_COMMITS                         second after the write response that makes
+                                    the record durable
+CNT_GC_LANDED, CNT_GC_DROPPED       first at which the answer is offered on
+                                    ``gc_rsp``. A record applied after the take
+                                    edge is counted with no answer
+CNT_PROG_FAILS, CNT_RETIRED,        second after the transfer of the failed
+CNT_ABORTS                          completion
+CNT_ROLLED_BACK                     after the release enters the port's output
+                                    stage, which is at or before its first offer
+                                    on ``rel_valid``
+CNT_GLITCHES                        third after the first edge that samples
+                                    ``power_fail_n`` high again
+CNT_STALE_FWD, CNT_STALE_REREAD,    within the block, with no port event
+CNT_RING_STALLS, CNT_REPLAYED
+==================================  ==============================================
 
 Error log
 ~~~~~~~~~
@@ -759,11 +829,15 @@ Error log
 The error log is a FIFO of 16 entries. Software reads the oldest entry in
 ERRLOG_HEAD0 and ERRLOG_HEAD1 and removes it with ERRLOG_POP. Each new entry
 sets IRQ bit 1. When the log is full a new entry is dropped, and
-ERRLOG_STATUS.OVERFLOW and IRQ bit 2 are set. Errors of one cycle are logged
-in increasing code order. An entry is visible in ERRLOG_STATUS at most 16
-cycles after its cause, and the ERROR answer of a malformed GC request is
-posted only once its GC_ERROR entry is in the log (or was dropped because the
-log was full).
+ERRLOG_STATUS.OVERFLOW and IRQ bit 2 are set. An entry is visible in
+ERRLOG_STATUS at most 16 cycles after its cause. For INVALID_DESC the cause is
+the descriptor's turn at the intake, after the descriptors ahead of it have
+left, and for GC_ERROR it is the request's turn at the head of the GC request
+queue, after every earlier GC request has been sequenced. Errors that reach
+the log in one cycle are logged in increasing code order, and errors whose
+causes lie less than 16 cycles apart may be logged in either order. The ERROR
+answer of a malformed GC request is posted only once its GC_ERROR entry is in
+the log (or was dropped because the log was full).
 
 ====  ===================  ==========================================
 Code  Name                 Tag and detail
