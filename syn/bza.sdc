@@ -5,13 +5,25 @@
 set clock_period 2350
 create_clock -name clk -period $clock_period [get_ports clk]
 
+# Leave room for jitter and clock-tree variation
+# Each unit is laid out with its own clock tree, so the edge at a unit's
+# registers can differ from the edge its neighbour launched from by more than
+# the tree inside one layout shows. 50 ps of setup (about 2% of the period)
+# covers the PLL's cycle-to-cycle jitter and that variation, and 20 ps of hold
+# covers the variation alone, because jitter does not act within one edge.
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
+
 # Budget the ports
 # Inputs arrive and outputs are due a quarter period from the edge, which
 # leaves the neighbouring blocks the rest of the cycle for their own logic.
+# Outputs must also hold for 50 ps after the edge, which is exactly what every
+# input assumes of its driver, so a path between two units laid out apart has
+# its hold covered by the driving side.
 set input_delay_max 590
 set input_delay_min 50
 set output_delay_max 590
-set output_delay_min 20
+set output_delay_min -50
 
 set_input_delay -clock clk -max $input_delay_max [all_inputs -no_clocks]
 set_input_delay -clock clk -min $input_delay_min [all_inputs -no_clocks]
@@ -22,16 +34,11 @@ set_output_delay -clock clk -min $output_delay_min [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 set_load 4 [all_outputs]
 
-# Cut the reset
-# The integrator releases rst_n from its own reset synchronizer, and the
-# buffered reset tree from that flop to every flop here is timed at chip level.
-# Before that tree exists the unbuffered net would only hide real paths. The
-# read-recovery decoder's check-node lane has no reset and is laid out alone,
-# so the port is looked up quietly.
-set reset_port [get_ports -quiet rst_n]
-if {[llength $reset_port] > 0} {
-  set_false_path -from $reset_port
-}
+# Time the reset release
+# rst_n is budgeted like every other input, so the recovery and removal checks
+# of every register with an asynchronous reset are timed, and all of them
+# leave reset on the same edge. The integrator drives rst_n from a reset
+# synchronizer on clk that meets these input delays at the port.
 
 # Cut the power-fail input
 # power_fail_n comes from a board comparator with no relation to clk. It feeds
