@@ -35,10 +35,16 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 set_load 4 [all_outputs]
 
 # Time the reset release
-# rst_n is budgeted like every other input, so the recovery and removal checks
-# of every register with an asynchronous reset are timed, and all of them
-# leave reset on the same edge. The integrator drives rst_n from a reset
-# synchronizer on clk that meets these input delays at the port.
+# rst_n is timed like a data input, so the recovery and removal checks of
+# every register with an asynchronous reset hold and all of them leave reset
+# on the same edge. It also gates several ready outputs. The integrator drives
+# it from a reset synchronizer flop on clk through buffers only, so it is
+# budgeted 300 ps after the edge instead of a quarter period. The rest of the
+# cycle covers the block's own reset tree, which reaches every register.
+set reset_port [get_ports -quiet rst_n]
+if {[llength $reset_port] > 0} {
+  set_input_delay -clock clk -max 300 $reset_port
+}
 
 # Cut the power-fail input
 # power_fail_n comes from a board comparator with no relation to clk. It feeds
