@@ -123,7 +123,9 @@ void AxiDram::reset() {
   ar_watch_.reset();
   fail_write = nullptr;
   fail_read = nullptr;
+  fail_read_beats = nullptr;
   hold_read = nullptr;
+  aw_waited_ = w_waited_ = ar_waited_ = false;
 }
 
 void AxiDram::drive(bool junk) {
@@ -138,6 +140,11 @@ void AxiDram::drive(bool junk) {
   awready_ = !rng_.chance(backpressure);
   wready_ = !rng_.chance(backpressure);
   arready_ = !rng_.chance(backpressure) && !hold_ar;
+  if (slow_timing) {
+    awready_ = aw_waited_;
+    wready_ = w_waited_;
+    arready_ = ar_waited_ && !hold_ar;
+  }
   top_->axi_awready = awready_;
   top_->axi_wready = wready_;
   top_->axi_arready = arready_;
@@ -148,7 +155,7 @@ void AxiDram::drive(bool junk) {
     for (auto& burst : responses_) {
       uint32_t bit = 1u << burst->id;
       if (!(blocked & bit) && burst->due <= now_) {
-        if (!rng_.chance(backpressure)) b_hold_ = burst.get();
+        if (slow_timing || !rng_.chance(backpressure)) b_hold_ = burst.get();
         break;
       }
       blocked |= bit;
@@ -159,7 +166,10 @@ void AxiDram::drive(bool junk) {
   top_->axi_bresp = (b_hold_ && b_hold_->error) ? 2 : 0;
 
   // Pick a read beat, interleaving bursts of different IDs
-  if (!r_hold_ && !rng_.chance(backpressure)) {
+  if (!r_hold_ && slow_timing) {
+    for (auto& burst : reads_)
+      if (burst->due <= now_ && !burst->held && (!r_hold_ || burst->due < r_hold_->due)) r_hold_ = burst.get();
+  } else if (!r_hold_ && !rng_.chance(backpressure)) {
     std::vector<ReadBurst*> ready;
     for (auto& burst : reads_)
       if (burst->due <= now_ && !burst->held) ready.push_back(burst.get());
@@ -169,8 +179,9 @@ void AxiDram::drive(bool junk) {
   if (r_hold_) {
     const Beat& beat = r_hold_->data[r_hold_->next];
     top_->axi_rid = r_hold_->id;
-    for (int i = 0; i < 4; i++) top_->axi_rdata[i] = r_hold_->error ? 0xBAD0BAD0u : beat.w[i];
-    top_->axi_rresp = r_hold_->error ? 2 : 0;
+    bool error = r_hold_->error || ((r_hold_->error_beats >> r_hold_->next) & 1);
+    for (int i = 0; i < 4; i++) top_->axi_rdata[i] = error ? 0xBAD0BAD0u : beat.w[i];
+    top_->axi_rresp = error ? 2 : 0;
     top_->axi_rlast = r_hold_->next + 1 == r_hold_->beats;
   } else {
     top_->axi_rlast = 0;
@@ -210,6 +221,9 @@ void AxiDram::sample() {
 
   b_fire_ = b_hold_ && top_->axi_bready;
   r_fire_ = r_hold_ && top_->axi_rready;
+  aw_waited_ = top_->axi_awvalid && !aw_fire_;
+  w_waited_ = top_->axi_wvalid && !w_fire_;
+  ar_waited_ = top_->axi_arvalid && !ar_fire_;
   fired_ = aw_fire_ || w_fire_ || ar_fire_ || b_fire_ || r_fire_;
 }
 
@@ -223,9 +237,10 @@ void AxiDram::check_attributes(const char* channel, uint64_t addr, uint32_t len,
     report_.fail("%s addr 0x%010" PRIx64 " len %u crosses a 4 KiB boundary", channel, addr, len);
 }
 
-void AxiDram::finish_wdata(WriteBurst* burst, uint64_t cycle) {
-  burst->wlast_cycle = cycle;
+void AxiDram::finish_wdata(WriteBurst* burst, uint64_t cycle, uint64_t wlast_cycle) {
+  burst->wlast_cycle = wlast_cycle;
   burst->due = std::max<uint64_t>(burst->aw_cycle + latency, cycle + 1);
+  if (slow_timing) burst->due = wlast_cycle + slow_answer;
 }
 
 void AxiDram::update(uint64_t cycle) {
@@ -238,6 +253,7 @@ void AxiDram::update(uint64_t cycle) {
     auto burst = std::make_unique<ReadBurst>(ar_payload_);
     burst->ar_cycle = cycle;
     burst->due = cycle + latency;
+    if (slow_timing) burst->due = cycle + slow_answer + 1 - std::min<uint64_t>(burst->beats, slow_answer);
     if (reads_outstanding_ >= 16) report_.fail("AR accepted with 16 reads outstanding");
     for (auto& other : reads_)
       if (other->id == burst->id) report_.fail("AR ID %u reused before RLAST", burst->id);
@@ -247,6 +263,10 @@ void AxiDram::update(uint64_t cycle) {
     if (fail_read && fail_read(*burst)) {
       burst->error = true;
       fail_read = nullptr;
+    }
+    if (fail_read_beats) {
+      burst->error_beats = fail_read_beats(*burst);
+      if (burst->error_beats) fail_read_beats = nullptr;
     }
     if (hold_read && hold_read(*burst)) burst->held = true;
     reads_.push_back(std::move(burst));
@@ -278,8 +298,10 @@ void AxiDram::update(uint64_t cycle) {
       burst->error = true;
       fail_write = nullptr;
     }
+    uint64_t wlast_cycle = cycle;
     while (!early_w_.empty() && burst->data.size() < burst->beats) {
       const WBeat& beat = early_w_.front();
+      wlast_cycle = beat.cycle;
       if (beat.last != (burst->data.size() + 1 == burst->beats))
         report_.fail("WLAST=%d on beat %zu of a %u-beat burst", beat.last, burst->data.size(), burst->beats);
       burst->data.push_back(beat.data);
@@ -288,7 +310,7 @@ void AxiDram::update(uint64_t cycle) {
       early_w_.pop_front();
     }
     if (burst->data.size() == burst->beats) {
-      finish_wdata(burst.get(), cycle);
+      finish_wdata(burst.get(), cycle, wlast_cycle);
       responses_.push_back(std::move(burst));
     } else {
       awaiting_w_.push_back(std::move(burst));
@@ -297,6 +319,7 @@ void AxiDram::update(uint64_t cycle) {
 
   // Accept a write data beat
   if (w_fire_) {
+    w_payload_.cycle = cycle;
     if (awaiting_w_.empty()) {
       early_w_.push_back(w_payload_);
       if (early_w_.size() > 64) report_.fail("more than 64 W beats ahead of their AW");
@@ -309,7 +332,7 @@ void AxiDram::update(uint64_t cycle) {
       burst->strobe.push_back(w_payload_.strobe);
       store_arrival(*burst, burst->data.size() - 1);
       if (burst->data.size() == burst->beats) {
-        finish_wdata(burst, cycle);
+        finish_wdata(burst, cycle, cycle);
         responses_.push_back(std::move(awaiting_w_.front()));
         awaiting_w_.pop_front();
       }

@@ -66,6 +66,7 @@ struct ReadBurst {
   uint64_t last_cycle = 0;
   uint32_t next = 0;
   bool error = false;
+  uint32_t error_beats = 0;
   bool held = false;
   std::vector<Beat> data;
 };
@@ -107,6 +108,16 @@ class AxiDram {
   std::function<bool(const WriteBurst&)> fail_write;
   std::function<bool(const ReadBurst&)> fail_read;
 
+  // Answer SLVERR on the beats in the returned mask of the first read given a nonzero mask
+  std::function<uint32_t(const ReadBurst&)> fail_read_beats;
+
+  // Slow but legal timing in place of the random one. Every AW, W and AR is
+  // taken on the second edge after its valid rises, every write is answered
+  // slow_answer cycles after its last data beat, and the last beat of every
+  // read is due slow_answer cycles after its address.
+  bool slow_timing = false;
+  int slow_answer = 108;
+
   // Hold back the data of every read burst the predicate picks at AR
   std::function<bool(const ReadBurst&)> hold_read;
   void release_reads();
@@ -129,7 +140,7 @@ class AxiDram {
  private:
   void check_attributes(const char* channel, uint64_t addr, uint32_t len, uint32_t size, uint32_t burst,
                         uint32_t lock, uint32_t cache, uint32_t prot);
-  void finish_wdata(WriteBurst* burst, uint64_t cycle);
+  void finish_wdata(WriteBurst* burst, uint64_t cycle, uint64_t wlast_cycle);
   void store_arrival(const WriteBurst& burst, size_t index);
 
   Vbza_awc_top* top_;
@@ -145,6 +156,7 @@ class AxiDram {
     Beat data;
     uint16_t strobe;
     bool last;
+    uint64_t cycle;
   };
   std::deque<WBeat> early_w_;
   std::vector<std::unique_ptr<ReadBurst>> reads_;
@@ -158,6 +170,7 @@ class AxiDram {
 
   // Sampled this cycle
   bool aw_fire_ = false, w_fire_ = false, ar_fire_ = false, b_fire_ = false, r_fire_ = false, fired_ = false;
+  bool aw_waited_ = false, w_waited_ = false, ar_waited_ = false;
   WriteBurst aw_payload_;
   WBeat w_payload_;
   ReadBurst ar_payload_;
