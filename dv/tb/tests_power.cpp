@@ -320,6 +320,7 @@ class PowerHarness {
   uint64_t fall_cycle = 0;
   uint64_t quiesce_cycle = 0;
   bool last_cut_lenient = false;
+  uint64_t hold_up = kHoldUp;
 
  private:
   void on_cycle();
@@ -398,10 +399,10 @@ void PowerHarness::on_cycle() {
     quiesce_cycle = 0;
   }
   if (falling_ && quiesce_cycle == 0 && env.top->quiesce_done) quiesce_cycle = env.cycle;
-  if (falling_ && quiesce_cycle == 0 && env.cycle >= fall_cycle + kHoldUp) {
+  if (falling_ && quiesce_cycle == 0 && env.cycle >= fall_cycle + hold_up) {
     env.report.fail("quiesce_done did not rise within the hold-up time of %" PRIu64
                     " cycles after power_fail_n fell at %" PRIu64,
-                    kHoldUp, fall_cycle);
+                    hold_up, fall_cycle);
     last_cut_lenient = true;
     tear_ = Tear::kRandomBeats;
     cut();
@@ -425,7 +426,7 @@ void PowerHarness::arm_cut_when(CutKind kind, std::function<bool()> when, Tear t
 
 // Wait for quiesce_done, check the status it reports, then cut
 bool PowerHarness::finish_warned_cut(const std::function<void()>& before_cut) {
-  env.run_until([&] { return quiesce_cycle != 0; }, kHoldUp + 16, "quiesce_done");
+  env.run_until([&] { return quiesce_cycle != 0; }, hold_up + 16, "quiesce_done");
   if (cut_happened()) return false;
   if (!env.ok()) return false;
   uint64_t latency = quiesce_cycle - fall_cycle;
@@ -1833,6 +1834,123 @@ void test_power_quiesce_bound(Env& env) {
   if (worst > kHoldUp) env.report.fail("quiesce bound missed: %" PRIu64 " cycles", worst);
 }
 
+// Quiesce bound from the take edge with a backlog of GC records on one LPN
+//
+// APPLY_PAUSE holds sixteen durable GC records that move one LPN in a chain,
+// so every one of them reads its entry and they apply one at a time. Behind
+// them 64 ready writes of 32 MUs wait unsequenced, so the summary rolls back
+// every slot. The memory is either the slow legal one of the bound
+// (+slow_memory=1) or the DRAM model at 100 cycles and 25% backpressure.
+
+bool load_gc_chain(Env& env, PowerHarness& harness, uint32_t debounce) {
+  harness.start(80, true);
+  harness.checkpoints_enabled = false;
+  env.watchdog_enabled = false;
+  env.flash.latency_min = 200;
+  env.flash.latency_max = 2000;
+  if (!env.apb_write(BZA_REG_DEBOUNCE, debounce)) return false;
+  env.apb_write(reg::kCtrl, reg::kCtrlIntakeEn | BZA_CTRL_APPLY_PAUSE_MASK);
+
+  // Queue sixteen remaps of one mapped LPN, each from the last one's destination
+  uint32_t lpn = env.chunks[0] << 5;
+  while (env.model->current(lpn) == kPpaNone && (lpn & 31) != 31) lpn++;
+  if (env.model->current(lpn) == kPpaNone) {
+    env.dram.write_word(env.l2p_base + 4ull * lpn, env.next_old_ppa);
+    env.model->set_initial(lpn, env.next_old_ppa++);
+  }
+  uint32_t source = env.model->current(lpn);
+  for (int i = 0; i < 16; i++) {
+    GcReq req{env.next_gc_tag(), lpn, source, env.next_gc_ppa++};
+    env.host.push_gc(req);
+    source = req.dst;
+  }
+  env.run_until([&] { return reg::status_backlog(env.apb_read(reg::kStatus)) == 16; }, 40000, "16 durable GC records");
+
+  // Fill every slot with a ready write
+  for (int i = 0; i < 64; i++) env.host.push(write_desc(env, env.chunks[1 + i], 0, 32));
+  env.run_until([&] { return env.host.queued() == 0 && env.flash.outstanding() == 0; }, 80000, "64 ready writes");
+  env.run_until([&] { return env.dram.idle(); }, 2000, "the AXI port to go idle");
+  env.run(200);
+  if (!env.ok()) return false;
+  uint32_t status = env.apb_read(reg::kStatus);
+  if (reg::status_slots(status) != 64 || reg::status_backlog(status) != 16 ||
+      !(status & BZA_STATUS_APPLY_PAUSED_MASK)) {
+    env.report.fail("before the power failure STATUS 0x%08x, expected 64 slots, backlog 16 and APPLY_PAUSED", status);
+    return false;
+  }
+  return true;
+}
+
+void test_power_quiesce_take(Env& env) {
+  uint32_t debounce = (uint32_t)plus_value(env, "debounce", BZA_DEBOUNCE_RESET);
+  bool slow = plus_value(env, "slow_memory", 0) != 0;
+  const char* memory = slow ? "slow legal memory" : "DRAM model at 100 cycles and 25% backpressure";
+  PowerHarness harness(env);
+  harness.hold_up = 2 * kHoldUp;
+  if (!load_gc_chain(env, harness, debounce)) return;
+  env.report.note("16 GC records of LPN held by APPLY_PAUSE, 64 ready writes of 32 MUs, DEBOUNCE %u, %s", debounce,
+                  memory);
+
+  // Cut with the memory of the case
+  if (slow) {
+    env.dram.slow_timing = true;
+    env.dram.slow_answer = 108;
+  } else {
+    env.dram.latency = 100;
+    env.dram.backpressure = 0.25;
+  }
+  size_t writes_before = env.dram.write_log.size();
+  size_t reads_before = env.dram.read_log.size();
+  harness.arm_cut(CutKind::kWarned, env.cycle + 1, Tear::kKeepArrived);
+  env.run(2);
+  harness.finish_warned_cut();
+  if (harness.quiesce_cycle == 0) {
+    env.report.fail("quiesce_done never seen after power_fail_n fell at cycle %" PRIu64 " (DEBOUNCE %u, %s)",
+                    harness.fall_cycle, debounce, memory);
+    return;
+  }
+
+  // Check that the memory kept the timing the bound assumes
+  uint64_t worst_write = 0, worst_read = 0;
+  size_t table_writes = 0;
+  for (size_t i = writes_before; i < env.dram.write_log.size(); i++) {
+    const WriteBurst& burst = env.dram.write_log[i];
+    worst_write = std::max(worst_write, burst.b_cycle - burst.wlast_cycle);
+    table_writes += burst.id == 1;
+  }
+  for (size_t i = reads_before; i < env.dram.read_log.size(); i++)
+    worst_read = std::max(worst_read, env.dram.read_log[i].last_cycle - env.dram.read_log[i].ar_cycle);
+  env.report.note("memory after the fall: %zu writes, worst answer %" PRIu64 " cycles after WLAST, %zu reads, worst "
+                  "RLAST %" PRIu64 " cycles after AR, %zu L2P writes",
+                  env.dram.write_log.size() - writes_before, worst_write, env.dram.read_log.size() - reads_before,
+                  worst_read, table_writes);
+  if (slow && (worst_write > 110 || worst_read > 110))
+    env.report.fail("the slow memory answered %" PRIu64 " cycles after WLAST and %" PRIu64 " after AR, outside the "
+                    "110 cycles of the bound, so the bound was not measured",
+                    worst_write, worst_read);
+  if (table_writes < 16)
+    env.report.fail("only %zu L2P writes after the power failure, expected the 16 GC records", table_writes);
+
+  // Measure from the fall and from the take edge
+  uint64_t from_fall = harness.quiesce_cycle - harness.fall_cycle;
+  uint64_t from_take = from_fall - (debounce + 1);
+  printf("TARGET quiesce from the take edge: within 4096 cycles required by the specification (DEBOUNCE %u, %s); "
+         "measured %" PRIu64 " cycles (%" PRIu64 " from power_fail_n falling): %s\n",
+         debounce, memory, from_take, from_fall, from_take <= kHoldUp ? "met" : "MISSED");
+  if (from_take > kHoldUp)
+    env.report.fail("quiesce_done %" PRIu64 " cycles after the take edge at cycle %" PRIu64 ", bound 4096 (DEBOUNCE "
+                    "%u, %s)",
+                    from_take, harness.fall_cycle + debounce + 1, debounce, memory);
+  if (!slow) {
+    printf("TARGET quiesce from power_fail_n: within 4096 cycles with 64 slots of 32 entries required (100-cycle DRAM "
+           "latency, 25%% backpressure, DEBOUNCE %u); measured %" PRIu64 " cycles: %s\n",
+           debounce, from_fall, from_fall <= kHoldUp ? "met" : "MISSED");
+    if (from_fall > kHoldUp)
+      env.report.fail("quiesce_done %" PRIu64 " cycles after power_fail_n fell at cycle %" PRIu64 ", target 4096",
+                      from_fall, harness.fall_cycle);
+  }
+}
+
 // Reads that hold read locks over records waiting to be applied, with the
 // completion output stopped, at full load
 
@@ -2310,6 +2428,7 @@ TestRegistrar register_apply_pause("power_apply_pause", test_power_apply_pause);
 TestRegistrar register_reset_replay("power_reset_replay", test_power_reset_replay);
 TestRegistrar register_reset_quiesce("power_reset_quiesce", test_power_reset_quiesce);
 TestRegistrar register_quiesce_bound("power_quiesce_bound", test_power_quiesce_bound);
+TestRegistrar register_quiesce_take("power_quiesce_take", test_power_quiesce_take);
 TestRegistrar register_cpl_stopped("power_cpl_stopped", test_power_cpl_stopped);
 TestRegistrar register_cpl_return("power_cpl_return", test_power_cpl_return);
 TestRegistrar register_read_take("power_read_take", test_power_read_take);
