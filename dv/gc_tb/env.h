@@ -209,6 +209,7 @@ struct FlashKnobs {
   double copy_erase_status = 0;       // COPY completes with ERASE_FAIL (a program failure)
   double erase_fail = 0;              // ERASE completes with ERASE_FAIL
   bool in_order = false;              // complete in command order
+  uint32_t hold_ops = 0;              // fcmd_ready low while a command of an op in this mask is offered
 };
 
 struct ShardKnobs {

@@ -596,6 +596,7 @@ void Models::drive() {
 
   // Flash command and completion
   fcmd_ready = !rng.chance(knobs.flash.cmd_backpressure);
+  if (top->fcmd_valid && ((knobs.flash.hold_ops >> (top->fcmd_op & 3)) & 1)) fcmd_ready = false;
   top->fcmd_ready = fcmd_ready;
   if (cpl_job < 0 && !rng.chance(knobs.flash.cpl_gap)) {
     std::vector<int> candidates;
