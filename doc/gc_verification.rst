@@ -155,6 +155,15 @@ Test                              Case
                                   answers for a request not yet taken and for
                                   an entry still copying, each logged with no
                                   remap
+``gc_fcmd_copy``                  a PASS completion with the tag of the first
+                                  COPY while it is held at the flash command
+                                  port; UNKNOWN_FTAG logged, no remap before
+                                  the COPY's own completion, and CNT_COPIES
+                                  unchanged until its transfer
+``gc_fcmd_load``                  the same for a LOAD_P2L, with no summary
+                                  read before its own completion
+``gc_fcmd_erase``                 the same for an ERASE, with the victim
+                                  still ERASING and CNT_ERASES unchanged
 ``gc_awc_collect``                the collector with a real Bzura-AWC as shard
                                   0, through the collection of superblocks it
                                   wrote, on six seeds

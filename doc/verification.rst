@@ -74,6 +74,17 @@ Test                        Cover point that must be reached, or the test fails
                             prefetch data is held back in the DRAM, with a read
                             of the range completing during the hold
 ``journal_write_error``     a later record in flight when the error returns
+``replay_ring_error``       30 records from a 16-beat aligned head, with SLVERR
+                            on one beat of the first ring burst (beats 0, 5, 9,
+                            11, 14 and 15 over the seeds); stop reason 6,
+                            FATAL, one REPLAY_STOP entry and no AXI_READ_ERROR,
+                            no ring write, and no record from the failed beat
+                            on applied
+``replay_l2p_error``        SLVERR on the first beat of replay's L2P read of an
+                            8-MU COMMIT; AXI_READ_ERROR with host tag 0 beside
+                            REPLAY_STOP reason 6, and nothing zeroed
+``replay_zero_error``       SLVERR on a zeroing write after the walk stopped;
+                            FATAL with the walk's own stop reason and point
 ``power_mid_record``        a cut with a journal record half written
 ``power_torn_r2``           two records in flight at a hard cut
 ``power_replay_cuts``       power failing again at several points of replay
@@ -87,6 +98,12 @@ Test                        Cover point that must be reached, or the test fails
                             within 4,096 cycles and no record written
 ``power_apply_pause``       a power failure with 16 overlapping durable records
                             held by APPLY_PAUSE
+``power_quiesce_take``      16 durable GC records moving one LPN held by
+                            APPLY_PAUSE and 64 ready writes of 32 MUs, at
+                            DEBOUNCE 255 and 32, with the slow legal memory of
+                            the bound and with the DRAM model; ``quiesce_done``
+                            within 4,096 cycles of the take edge, and with the
+                            DRAM model also of ``power_fail_n`` falling
 ``power_cpl_stopped``       64 full slots, eight host reads holding read locks
                             without translating while ``cpl_ready`` is low,
                             and eight durable records whose applies wait for

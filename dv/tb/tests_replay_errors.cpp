@@ -428,7 +428,7 @@ void test_replay_ring_error(Env& env) {
 
 // The L2P read of a replayed COMMIT answers SLVERR on its first beat
 
-void test_replay_table_read_error(Env& env) {
+void test_replay_l2p_error(Env& env) {
   ReplayBench bench(env);
   bench.power_up(2);
   uint32_t offset = 4 * env.rng.uniform(0, 6) + env.rng.uniform(0, 2);
@@ -468,7 +468,7 @@ void test_replay_table_read_error(Env& env) {
 
 // A zeroing write answers SLVERR after the walk stopped at the journal end
 
-void test_replay_zero_write_error(Env& env) {
+void test_replay_zero_error(Env& env) {
   ReplayBench bench(env);
   bench.power_up(4);
   int count = (int)env.rng.uniform(2, 6);
@@ -509,8 +509,8 @@ void test_replay_zero_write_error(Env& env) {
 }
 
 TestRegistrar replay_ring_error("replay_ring_error", test_replay_ring_error);
-TestRegistrar replay_table_read_error("replay_table_read_error", test_replay_table_read_error);
-TestRegistrar replay_zero_write_error("replay_zero_write_error", test_replay_zero_write_error);
+TestRegistrar replay_l2p_error("replay_l2p_error", test_replay_l2p_error);
+TestRegistrar replay_zero_error("replay_zero_error", test_replay_zero_error);
 
 }  // namespace
 }  // namespace bza
