@@ -95,6 +95,18 @@ size_t AxiDram::held_reads() const {
   return held;
 }
 
+void AxiDram::release_writes() {
+  for (auto& burst : awaiting_w_) burst->held = false;
+  for (auto& burst : responses_) burst->held = false;
+}
+
+size_t AxiDram::held_writes() const {
+  size_t held = 0;
+  for (const auto& burst : awaiting_w_) held += burst->held;
+  for (const auto& burst : responses_) held += burst->held;
+  return held;
+}
+
 bool AxiDram::journal_burst_open() const {
   for (const auto& burst : awaiting_w_)
     if (burst->id == 0 && !burst->data.empty()) return true;
@@ -124,6 +136,7 @@ void AxiDram::reset() {
   fail_write = nullptr;
   fail_read = nullptr;
   hold_read = nullptr;
+  hold_write = nullptr;
 }
 
 void AxiDram::drive(bool junk) {
@@ -147,7 +160,7 @@ void AxiDram::drive(bool junk) {
     uint32_t blocked = 0;
     for (auto& burst : responses_) {
       uint32_t bit = 1u << burst->id;
-      if (!(blocked & bit) && burst->due <= now_) {
+      if (!(blocked & bit) && burst->due <= now_ && !burst->held) {
         if (!rng_.chance(backpressure)) b_hold_ = burst.get();
         break;
       }
@@ -169,7 +182,7 @@ void AxiDram::drive(bool junk) {
   if (r_hold_) {
     const Beat& beat = r_hold_->data[r_hold_->next];
     top_->axi_rid = r_hold_->id;
-    for (int i = 0; i < 4; i++) top_->axi_rdata[i] = r_hold_->error ? 0xBAD0BAD0u : beat.w[i];
+    for (int i = 0; i < 4; i++) top_->axi_rdata[i] = r_hold_->error ? error_beat.w[i] : beat.w[i];
     top_->axi_rresp = r_hold_->error ? 2 : 0;
     top_->axi_rlast = r_hold_->next + 1 == r_hold_->beats;
   } else {
@@ -278,6 +291,7 @@ void AxiDram::update(uint64_t cycle) {
       burst->error = true;
       fail_write = nullptr;
     }
+    if (hold_write && hold_write(*burst)) burst->held = true;
     while (!early_w_.empty() && burst->data.size() < burst->beats) {
       const WBeat& beat = early_w_.front();
       if (beat.last != (burst->data.size() + 1 == burst->beats))

@@ -53,6 +53,7 @@ struct WriteBurst {
   uint64_t due = 0;
   uint64_t b_cycle = 0;
   bool error = false;
+  bool held = false;
   std::vector<Beat> data;
   std::vector<uint16_t> strobe;
 };
@@ -111,6 +112,14 @@ class AxiDram {
   std::function<bool(const ReadBurst&)> hold_read;
   void release_reads();
   size_t held_reads() const;
+
+  // Hold back the response of every write burst the predicate picks at AW
+  std::function<bool(const WriteBurst&)> hold_write;
+  void release_writes();
+  size_t held_writes() const;
+
+  // Data driven on the beats of a read answered with an error
+  Beat error_beat{{0xBAD0BAD0u, 0xBAD0BAD0u, 0xBAD0BAD0u, 0xBAD0BAD0u}};
 
   // Cycle interface
   void reset();
