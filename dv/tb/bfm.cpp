@@ -95,6 +95,18 @@ size_t AxiDram::held_reads() const {
   return held;
 }
 
+void AxiDram::release_writes() {
+  for (auto& burst : awaiting_w_) burst->held = false;
+  for (auto& burst : responses_) burst->held = false;
+}
+
+size_t AxiDram::held_writes() const {
+  size_t held = 0;
+  for (const auto& burst : awaiting_w_) held += burst->held;
+  for (const auto& burst : responses_) held += burst->held;
+  return held;
+}
+
 bool AxiDram::journal_burst_open() const {
   for (const auto& burst : awaiting_w_)
     if (burst->id == 0 && !burst->data.empty()) return true;
@@ -126,6 +138,7 @@ void AxiDram::reset() {
   fail_read_beats = nullptr;
   hold_read = nullptr;
   aw_waited_ = w_waited_ = ar_waited_ = false;
+  hold_write = nullptr;
 }
 
 void AxiDram::drive(bool junk) {
@@ -154,7 +167,7 @@ void AxiDram::drive(bool junk) {
     uint32_t blocked = 0;
     for (auto& burst : responses_) {
       uint32_t bit = 1u << burst->id;
-      if (!(blocked & bit) && burst->due <= now_) {
+      if (!(blocked & bit) && burst->due <= now_ && !burst->held) {
         if (slow_timing || !rng_.chance(backpressure)) b_hold_ = burst.get();
         break;
       }
@@ -180,7 +193,7 @@ void AxiDram::drive(bool junk) {
     const Beat& beat = r_hold_->data[r_hold_->next];
     top_->axi_rid = r_hold_->id;
     bool error = r_hold_->error || ((r_hold_->error_beats >> r_hold_->next) & 1);
-    for (int i = 0; i < 4; i++) top_->axi_rdata[i] = error ? 0xBAD0BAD0u : beat.w[i];
+    for (int i = 0; i < 4; i++) top_->axi_rdata[i] = error ? error_beat.w[i] : beat.w[i];
     top_->axi_rresp = error ? 2 : 0;
     top_->axi_rlast = r_hold_->next + 1 == r_hold_->beats;
   } else {
@@ -299,6 +312,7 @@ void AxiDram::update(uint64_t cycle) {
       fail_write = nullptr;
     }
     uint64_t wlast_cycle = cycle;
+    if (hold_write && hold_write(*burst)) burst->held = true;
     while (!early_w_.empty() && burst->data.size() < burst->beats) {
       const WBeat& beat = early_w_.front();
       wlast_cycle = beat.cycle;
