@@ -575,6 +575,7 @@ module bza_awc_top (
       .jw_slot_free_slot(jw_slot_free_slot),
       .sm_row_avail(sm_row_avail),
       .sm_row_head(sm_row_head),
+      .sm_rows_free(sm_rows_free),
       .in_row_pop(in_row_pop),
       .in_rl_valid(in_rl_valid),
       .rl_in_ready(rl_in_ready),

@@ -26,6 +26,7 @@ module bza_intake (
     jw_slot_free_slot,
     sm_row_avail,
     sm_row_head,
+    sm_rows_free,
     in_row_pop,
     in_rl_valid,
     rl_in_ready,
@@ -81,6 +82,7 @@ module bza_intake (
   input wire [BZA_SLOT_W-1:0] jw_slot_free_slot;
   input wire sm_row_avail;
   input wire [BZA_ROW_W-1:0] sm_row_head;
+  input wire [BZA_ROWCNT_W-1:0] sm_rows_free;
   output wire in_row_pop;
   output wire in_rl_valid;
   input wire rl_in_ready;
@@ -110,8 +112,33 @@ module bza_intake (
   localparam [1:0] KIND_INVALID = 2'd0;
   localparam [1:0] KIND_READ = 2'd1;
   localparam [1:0] KIND_WRITE = 2'd2;
-  localparam integer DESC_W = 1 + BZA_HTAG_W + BZA_LPN_W + BZA_COUNT_W;
+  localparam integer DESC_W = 2 + BZA_HTAG_W + BZA_LPN_W + BZA_COUNT_W;
+  localparam integer QUEUE_DEPTH = 2;
+  localparam integer CLAIM_W = $clog2(BZA_SLOTS + 1);
+  localparam integer OWED_W = $clog2((QUEUE_DEPTH + 1) * BZA_GROUPS + 1);
   localparam [6:0] CHUNK_END = BZA_CHUNK_MUS[6:0];
+  localparam [CLAIM_W-1:0] CLAIM_LIMIT = BZA_SLOTS[CLAIM_W-1:0];
+  localparam [BZA_ROWCNT_W:0] ROWS_PER_WRITE = BZA_GROUPS[BZA_ROWCNT_W:0];
+  localparam [OWED_W-1:0] OWED_ONE = {{(OWED_W - 1) {1'b0}}, 1'b1};
+
+  // Check the offered descriptor
+  wire [6:0] desc_end = {2'b00, desc_lpn[BZA_MU_OFF_W-1:0]} + {1'b0, desc_count};
+  wire [BZA_GROUP_W-1:0] desc_last_group = desc_end[BZA_MU_OFF_W-1:2] -
+      {{(BZA_GROUP_W - 1) {1'b0}}, desc_end[1:0] == 2'b00};
+  wire desc_invalid = (desc_count == {BZA_COUNT_W{1'b0}}) || (desc_end > CHUNK_END);
+  wire [BZA_GROUP_W:0] desc_groups = {1'b0, desc_last_group} -
+      {1'b0, desc_lpn[BZA_MU_OFF_W-1:2]} + 1'b1;
+
+  // Claim slots and rows at the port
+  // A valid write counts against the slots and rows from its handshake, not
+  // from its allocation. A descriptor is taken only while one more write of a
+  // whole chunk would still fit, so nothing taken waits behind a write that
+  // has no slot or rows.
+  reg [CLAIM_W-1:0] write_claims;
+  reg [OWED_W-1:0] rows_owed;
+  wire slot_room = (write_claims < CLAIM_LIMIT);
+  wire row_room = ({1'b0, sm_rows_free} >=
+      {{(BZA_ROWCNT_W + 1 - OWED_W) {1'b0}}, rows_owed} + ROWS_PER_WRITE);
 
   // Descriptor queue
   // Open only while the journal runs and keeps the summary reserve
@@ -120,6 +147,7 @@ module bza_intake (
   // the reserve, and intake stays closed until firmware moves the head, so
   // the next summary always fits.
   wire accept_en = cr_intake_en && !cr_fatal && !pw_freeze && cs_reserve_ok && cs_journal_open;
+  wire intake_open = accept_en && slot_room && row_room;
   wire queue_ready;
   wire head_valid;
   wire head_take;
@@ -132,30 +160,50 @@ module bza_intake (
 
   bza_fifo #(
       .WIDTH(DESC_W),
-      .DEPTH(2)
+      .DEPTH(QUEUE_DEPTH)
   ) u_desc_queue (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(desc_valid && accept_en),
+      .in_valid(desc_valid && intake_open),
       .in_ready(queue_ready),
-      .in_data({desc_opcode, desc_tag, desc_lpn, desc_count}),
+      .in_data({desc_invalid, desc_opcode, desc_tag, desc_lpn, desc_count}),
       .out_valid(head_valid),
       .out_ready(head_take),
       .out_data(head_data),
       .count(queue_count)
   );
 
-  assign desc_ready = queue_ready && accept_en;
+  assign desc_ready = queue_ready && intake_open;
+
+  // Count claims
+  wire desc_fire = desc_valid && desc_ready;
+  wire write_take = desc_fire && (desc_opcode == BZA_OP_WRITE) && !desc_invalid;
+  wire [CLAIM_W-1:0] claims_gain = {{(CLAIM_W - 1) {1'b0}}, write_take};
+  wire [CLAIM_W-1:0] claims_loss = {{(CLAIM_W - 1) {1'b0}}, ap_slot_free_valid} +
+      {{(CLAIM_W - 1) {1'b0}}, jw_slot_free_valid};
+  wire [OWED_W-1:0] rows_gain = write_take ?
+      {{(OWED_W - BZA_GROUP_W - 1) {1'b0}}, desc_groups} : {OWED_W{1'b0}};
+  wire [OWED_W-1:0] rows_loss = in_row_pop ? OWED_ONE : {OWED_W{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_claims <= {CLAIM_W{1'b0}};
+      rows_owed <= {OWED_W{1'b0}};
+    end else begin
+      write_claims <= write_claims + claims_gain - claims_loss;
+      rows_owed <= rows_owed + rows_gain - rows_loss;
+    end
+  end
 
   // Check the head descriptor
-  wire head_opcode = head_data[DESC_W-1];
+  wire head_invalid = head_data[DESC_W-1];
+  wire head_opcode = head_data[DESC_W-2];
   wire [BZA_HTAG_W-1:0] head_tag = head_data[BZA_LPN_W+BZA_COUNT_W+:BZA_HTAG_W];
   wire [BZA_LPN_W-1:0] head_lpn = head_data[BZA_COUNT_W+:BZA_LPN_W];
   wire [BZA_COUNT_W-1:0] head_count = head_data[BZA_COUNT_W-1:0];
   wire [6:0] head_end = {2'b00, head_lpn[BZA_MU_OFF_W-1:0]} + {1'b0, head_count};
   wire [BZA_GROUP_W-1:0] head_last_group = head_end[BZA_MU_OFF_W-1:2] -
       {{(BZA_GROUP_W - 1) {1'b0}}, head_end[1:0] == 2'b00};
-  wire head_invalid = (head_count == {BZA_COUNT_W{1'b0}}) || (head_end > CHUNK_END);
   reg [BZA_CHUNK_MUS-1:0] head_mask;
 
   integer unit;

@@ -15,6 +15,8 @@
 namespace {
 
 constexpr int kSlots = 64;
+constexpr int kRows = 512;
+constexpr int kGroups = 8;
 constexpr int kStatusInvalid = 1;
 
 struct Descriptor {
@@ -25,6 +27,11 @@ struct Descriptor {
   bool invalid() const {
     const int first = lpn & 31;
     return count == 0 || count > 32 || first + count > 32;
+  }
+  bool write() const { return opcode == 0 && !invalid(); }
+  int groups() const {
+    const int first = lpn & 31;
+    return (first + count - 1) / 4 - first / 4 + 1;
   }
 };
 
@@ -66,8 +73,13 @@ int main(int argc, char** argv) {
   std::vector<bool> busy(kSlots, false);
   std::vector<int> popped;        // rows handed to the command at the head
   std::deque<int> to_free;        // slots the apply engine will free
+  std::vector<int> slot_rows(kSlots, 0);
   int next_row = 0;
+  // The second half runs with a small row pool, so rows run out before slots
+  int row_pool = kRows;
+  int rows_free = row_pool;
   uint64_t n_writes = 0, n_reads = 0, n_invalid = 0, n_resets = 0, n_closed = 0;
+  uint64_t n_slots_full = 0, n_rows_short = 0;
   uint64_t cnt_write = 0, cnt_read = 0, err_invalid = 0;
   const int reset_at = cycles / 2;
   bool enabled = true, freeze = false;
@@ -120,6 +132,9 @@ int main(int argc, char** argv) {
       popped.clear();
       to_free.clear();
       std::fill(busy.begin(), busy.end(), false);
+      std::fill(slot_rows.begin(), slot_rows.end(), 0);
+      row_pool = 5 * kGroups;
+      rows_free = row_pool;
       offering = false;
       job_room = prefetch_room = 2;
       ++n_resets;
@@ -156,11 +171,27 @@ int main(int argc, char** argv) {
       d->desc_count = offer.count;
     }
 
+    // Claims of the writes taken, before this cycle's frees
+    int claims = 0;
+    int rows_owed = -static_cast<int>(popped.size());
+    for (bool b : busy) claims += b;
+    for (const Descriptor& e : order) {
+      if (e.write()) {
+        ++claims;
+        rows_owed += e.groups();
+      }
+    }
+    if (claims > kSlots) fail("writes held without a slot", claims);
+    if (rows_owed > rows_free) fail("writes held without rows", rows_owed);
+    const bool slot_room = claims < kSlots;
+    const bool row_room = rows_free >= rows_owed + kGroups;
+
     // Downstream units with backpressure
     d->ca_in_cpl_ready = chance(70);
     d->rd_in_ready = chance(70);
     d->rl_in_ready = chance(60);
-    d->sm_row_avail = chance(80);
+    d->sm_rows_free = rows_free;
+    d->sm_row_avail = rows_free > 0 && chance(80);
     d->sm_row_head = next_row;
     // Tracker and prefetch queues drain at random and fill only by allocation
     if (job_room < 2 && chance(20)) ++job_room;
@@ -172,6 +203,8 @@ int main(int argc, char** argv) {
       const int slot = to_free[pick];
       to_free.erase(to_free.begin() + pick);
       busy[slot] = false;
+      rows_free += slot_rows[slot];
+      slot_rows[slot] = 0;
       if (chance(50)) {
         d->ap_slot_free_valid = 1;
         d->ap_slot_free_slot = slot;
@@ -183,6 +216,21 @@ int main(int argc, char** argv) {
 
     d->eval();
     if (d->desc_ready && !enabled) fail("descriptor accepted while disabled", 0);
+
+    // Take a descriptor only while one more write finds a slot and rows
+    if (d->desc_ready && !slot_room) fail("descriptor accepted with every slot claimed", claims);
+    if (d->desc_ready && !row_room) fail("descriptor accepted without rows for another write", rows_free);
+    if (!d->desc_ready && enabled && slot_room && row_room && order.size() <= 1) {
+      fail("descriptor refused with room for it", claims);
+    }
+    if (!slot_room) ++n_slots_full;
+    if (slot_room && !row_room) ++n_rows_short;
+
+    // A write with its rows never waits for a slot
+    if (!order.empty() && order.front().write() && static_cast<int>(popped.size()) == order.front().groups() &&
+        d->pt_job_ready && d->rd_pf_ready && !d->in_rl_valid) {
+      fail("write waits for a slot", order.front().tag);
+    }
     if (d->in_rl_valid && (!d->pt_job_ready || !d->rd_pf_ready)) fail("lock request without room", 0);
 
     // Outputs must follow descriptor order
@@ -191,7 +239,8 @@ int main(int argc, char** argv) {
     if (d->in_row_pop) {
       if (order.empty() || order.front().opcode != 0 || order.front().invalid()) fail("row popped without a write", 0);
       popped.push_back(next_row);
-      next_row = (next_row + 1) % 512;
+      next_row = (next_row + 1) % kRows;
+      --rows_free;
     }
     if (d->in_cpl_valid && d->ca_in_cpl_ready) {
       if (order.empty() || !order.front().invalid()) {
@@ -246,6 +295,7 @@ int main(int argc, char** argv) {
           }
         }
         busy[slot] = true;
+        slot_rows[slot] = static_cast<int>(popped.size());
         to_free.push_back(slot);
         --job_room;
         --prefetch_room;
@@ -301,7 +351,10 @@ int main(int argc, char** argv) {
     fail("write or read counter pulses disagree", static_cast<long>(cnt_write));
   }
   if (err_invalid + n_resets < n_invalid) fail("invalid descriptors not reported", static_cast<long>(err_invalid));
-  if (n_writes == 0 || n_reads == 0 || n_invalid == 0 || n_resets == 0 || n_closed == 0) {
+  std::printf("tb_intake: %llu cycles with every slot claimed, %llu short of rows\n",
+              static_cast<unsigned long long>(n_slots_full), static_cast<unsigned long long>(n_rows_short));
+  if (n_writes == 0 || n_reads == 0 || n_invalid == 0 || n_resets == 0 || n_closed == 0 || n_slots_full == 0 ||
+      n_rows_short == 0) {
     fail("stimulus did not reach every feature", 0);
   }
   d->final();
