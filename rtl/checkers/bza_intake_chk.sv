@@ -36,10 +36,21 @@ module bza_intake_chk (
     jw_slot_free_valid,
     jw_slot_free_slot,
     slot_busy,
-    in_slots_used
+    in_slots_used,
+    sm_rows_free,
+    queue_count,
+    cmd_valid,
+    cmd_write,
+    slot_avail,
+    write_claims,
+    rows_owed
 );
 
   `include "bza_params.vh"
+
+  // Two queue entries and the command stage hold writes
+  localparam integer CLAIM_W = $clog2(BZA_SLOTS + 1);
+  localparam integer OWED_W = $clog2(3 * BZA_GROUPS + 1);
 
   input logic clk;
   input logic rst_n;
@@ -77,6 +88,13 @@ module bza_intake_chk (
   input logic [BZA_SLOT_W-1:0] jw_slot_free_slot;
   input logic [BZA_SLOTS-1:0] slot_busy;
   input logic [6:0] in_slots_used;
+  input logic [BZA_ROWCNT_W-1:0] sm_rows_free;
+  input logic [1:0] queue_count;
+  input logic cmd_valid;
+  input logic cmd_write;
+  input logic slot_avail;
+  input logic [CLAIM_W-1:0] write_claims;
+  input logic [OWED_W-1:0] rows_owed;
 
   // The disable conditions sample rst_n on the clock
   /* verilator lint_off SYNCASYNCNET */
@@ -146,6 +164,39 @@ module bza_intake_chk (
   slot_count_matches :
   assert property (@(posedge clk) disable iff (!rst_n) int'(in_slots_used) == $countones(slot_busy))
   else $error("slots in use %0d disagree with the busy vector", in_slots_used);
+
+  // Claims of held writes
+  open_only_with_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_ready |-> int'(write_claims) < BZA_SLOTS &&
+      int'(sm_rows_free) >= int'(rows_owed) + BZA_GROUPS)
+  else
+    $error(
+        "descriptor accepted with %0d writes claimed and %0d rows free for %0d owed",
+        write_claims,
+        sm_rows_free,
+        rows_owed
+    );
+
+  claims_cover_slots :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(write_claims) <= BZA_SLOTS && in_slots_used <= write_claims)
+  else $error("%0d writes claimed against %0d slots in use", write_claims, in_slots_used);
+
+  claims_settle_when_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_count == 2'd0 && !cmd_valid |-> int'(write_claims) == int'(in_slots_used) &&
+      rows_owed == '0)
+  else $error("idle intake still claims %0d writes and owes %0d rows", write_claims, rows_owed);
+
+  // A held write never waits for a slot or rows
+  held_write_has_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_write |-> slot_avail)
+  else $error("write held in the intake without a free slot");
+
+  held_writes_have_rows :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(rows_owed) <= int'(sm_rows_free))
+  else $error("intake owes %0d rows with %0d free", rows_owed, sm_rows_free);
 
   /* verilator lint_on SYNCASYNCNET */
 
