@@ -91,6 +91,33 @@ A slot returns to the busy vector on ``ap_slot_free_valid`` (applied) or
 reader on the ``in_rd_*`` stream. Invalid descriptors are answered on the
 ``in_cpl_*`` stream to the completion arbiter.
 
+Descriptors pass through a two-entry queue into the command stage. A valid
+write claims its slot and rows at its descriptor handshake, not at its
+allocation, so the queue never holds a write that will have to wait for them.
+The descriptor's checks and group count are worked out at the port, and its
+invalid flag travels through the queue with it. Two counters hold the claims:
+
+================  ==============================================================
+Register          Contents
+================  ==============================================================
+``write_claims``  valid writes taken and not yet freed, that is the slots in use
+                  plus the writes in the queue and the command stage
+``rows_owed``     rows that the writes in the queue and the command stage have
+                  still to pop
+================  ==============================================================
+
+Besides the conditions that close the descriptor port, ``desc_ready`` needs
+``write_claims`` below 64 and ``sm_rows_free`` at least ``rows_owed`` plus 8.
+One more write of any size then still finds a slot and its rows, so no write
+held in the intake waits for either, and neither does a descriptor behind it.
+Reads are counted by neither register, but they are refused with writes while
+the claims are at 64, because their opcode is not looked at before the
+handshake. Rows return to the free list before their slot is freed, and 512
+rows are 8 for each of the 64 slots, so in this configuration the rows never
+close the intake while a slot is unclaimed. A held write can still wait for
+room in the completion queue (see Commit sequencer and journal writer) while
+the host holds ``cpl_ready`` low, and the descriptors behind it wait with it.
+
 Range lock
 ~~~~~~~~~~
 
