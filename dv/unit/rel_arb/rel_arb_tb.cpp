@@ -13,9 +13,10 @@
 
 namespace {
 
-constexpr int kSources = 2;
+constexpr int kSources = 3;
 constexpr int kApply = 0;
 constexpr int kJournal = 1;
+constexpr int kReplay = 2;
 
 struct Release {
   uint32_t ppa = 0;
@@ -49,6 +50,8 @@ class Bench {
       if (!expect_[s].empty() || !offer_[s].empty()) report_.fail("source %d not drained", s);
     report_.note("%d releases checked", released_);
     if (released_ < 5000) report_.fail("too little traffic");
+    for (int s = 0; s < kSources; s++)
+      if (held_cycles_[s] == 0) report_.fail("source %d never held a release", s);
     return report_.failed() ? 1 : 0;
   }
 
@@ -63,6 +66,7 @@ class Bench {
   bool out_ready_ = false;
   int last_source_ = -1;
   int released_ = 0;
+  uint64_t held_cycles_[kSources] = {};
   uint32_t serial_ = 0;
 
   bool chance(int percent) { return int(rng_() % 100) < percent; }
@@ -81,8 +85,10 @@ class Bench {
     for (int i = 0; i < cycles; i++) {
       dut_->clk = 0;
       dut_->eval();
-      if (dut_->rel_valid || dut_->ra_ap_rel_ready || dut_->ra_jw_rel_ready)
+      if (dut_->rel_valid || dut_->ra_ap_rel_ready || dut_->ra_jw_rel_ready || dut_->ra_rp_rel_ready)
         report_.fail("valid or ready high in reset");
+      if (dut_->ra_ap_rel_held || dut_->ra_jw_rel_held || dut_->ra_rp_rel_held)
+        report_.fail("held flag high in reset");
       dut_->clk = 1;
       dut_->eval();
       report_.cycle++;
@@ -99,10 +105,12 @@ class Bench {
 
   void drive() {
     for (int s = 0; s < kSources; s++) {
-      if (!stop_ && offer_[s].empty() && chance(45)) {
+      // Replay offers only now and then, so it still finds the other sources idle
+      int percent = (s == kReplay) ? 10 : 45;
+      if (!stop_ && offer_[s].empty() && chance(percent)) {
         Release r;
-        // The source is coded in the top PPA bit so the output can be matched
-        r.ppa = (uint32_t(s) << 31) | (serial_++ & 0x7FFFFFFF);
+        // The source is coded in the top PPA bits so the output can be matched
+        r.ppa = (uint32_t(s) << 30) | (serial_++ & 0x3FFFFFFF);
         r.reason = uint32_t(rng_() % 5);
         r.seq = rng_();
         offer_[s].push_back(r);
@@ -110,6 +118,7 @@ class Bench {
     }
     bool ap = !offer_[kApply].empty();
     bool jw = !offer_[kJournal].empty();
+    bool rp = !offer_[kReplay].empty();
     dut_->ap_rel_valid = ap;
     if (ap) {
       dut_->ap_rel_ppa = offer_[kApply].front().ppa;
@@ -122,13 +131,29 @@ class Bench {
       dut_->jw_rel_reason = offer_[kJournal].front().reason;
       dut_->jw_rel_seq = offer_[kJournal].front().seq;
     }
-    out_ready_ = chance(70);
+    dut_->rp_rel_valid = rp;
+    if (rp) {
+      dut_->rp_rel_ppa = offer_[kReplay].front().ppa;
+      dut_->rp_rel_reason = offer_[kReplay].front().reason;
+      dut_->rp_rel_seq = offer_[kReplay].front().seq;
+    }
+    // Hold the port back for long stretches too, so the output stage fills
+    out_ready_ = (report_.cycle / 500) % 4 == 3 ? chance(5) : chance(70);
     dut_->rel_ready = out_ready_;
   }
 
   void sample() {
-    uint8_t valid[kSources] = {dut_->ap_rel_valid, dut_->jw_rel_valid};
-    uint8_t ready[kSources] = {dut_->ra_ap_rel_ready, dut_->ra_jw_rel_ready};
+    uint8_t valid[kSources] = {dut_->ap_rel_valid, dut_->jw_rel_valid, dut_->rp_rel_valid};
+    uint8_t ready[kSources] = {dut_->ra_ap_rel_ready, dut_->ra_jw_rel_ready, dut_->ra_rp_rel_ready};
+    uint8_t held[kSources] = {dut_->ra_ap_rel_held, dut_->ra_jw_rel_held, dut_->ra_rp_rel_held};
+
+    // Check that a source is held exactly while a release it handed over waits
+    for (int s = 0; s < kSources; s++) {
+      if (bool(held[s]) != !expect_[s].empty())
+        report_.fail("source %d held flag %d with %zu releases waiting", s, held[s], expect_[s].size());
+      if (held[s]) held_cycles_[s]++;
+    }
+
     int taken = -1;
     for (int s = 0; s < kSources; s++) {
       if (valid[s] && ready[s]) {
@@ -137,15 +162,19 @@ class Bench {
       }
     }
     if (taken >= 0) {
-      // Round robin: the other source goes first when both are valid
-      if (last_source_ >= 0 && valid[1 - last_source_] && taken == last_source_)
-        report_.fail("source %d taken twice while the other waited", taken);
-      last_source_ = taken;
+      // Round robin between apply and journal, replay only when both are idle
+      if (taken == kReplay) {
+        if (valid[kApply] || valid[kJournal]) report_.fail("replay taken while another source waited");
+      } else {
+        if (last_source_ >= 0 && valid[1 - last_source_] && taken == last_source_)
+          report_.fail("source %d taken twice while the other waited", taken);
+        last_source_ = taken;
+      }
       expect_[taken].push_back(offer_[taken].front());
       offer_[taken].pop_front();
     }
     if (dut_->rel_valid && out_ready_) {
-      int source = int(dut_->rel_ppa >> 31);
+      int source = int(dut_->rel_ppa >> 30);
       if (expect_[source].empty()) {
         report_.fail("unexpected release of PPA %08x", dut_->rel_ppa);
       } else {
