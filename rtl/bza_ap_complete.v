@@ -25,6 +25,7 @@ module bza_ap_complete (
     cp_old_rd_data,
     ap_rel_valid,
     ra_ap_rel_ready,
+    ra_ap_rel_held,
     ap_rel_ppa,
     ap_rel_reason,
     ap_rel_seq,
@@ -91,6 +92,7 @@ module bza_ap_complete (
   input wire [BZA_ROW_BITS-1:0] cp_old_rd_data;
   output wire ap_rel_valid;
   input wire ra_ap_rel_ready;
+  input wire ra_ap_rel_held;
   output wire [BZA_PPA_W-1:0] ap_rel_ppa;
   output wire [2:0] ap_rel_reason;
   output wire [BZA_SEQ_W-1:0] ap_rel_seq;
@@ -167,12 +169,16 @@ module bza_ap_complete (
   // valid until it is taken.
   wire [BZA_LANES-1:0] live_pending = pw_freeze ? {BZA_LANES{1'b0}} : scan_pending;
   wire output_free = !release_valid || ra_ap_rel_ready;
+
+  // A record's releases are gone only once the port has taken them, not when
+  // the arbiter takes them into its output stage.
+  wire releases_gone = pw_freeze || (!release_valid && !ra_ap_rel_held);
   wire scanning = (state == CP_RUN) && (release_phase == RL_SCAN);
   wire emit = scanning && (|live_pending) && output_free;
   wire [BZA_LANES-1:0] remaining = live_pending & ~(emit ? lowest_lane : {BZA_LANES{1'b0}});
   wire group_done = scanning && (remaining == {BZA_LANES{1'b0}});
   wire more_groups = (release_group != cq_last_group);
-  wire release_done = (release_phase == RL_DONE) && !freeing && (!release_valid || pw_freeze);
+  wire release_done = (release_phase == RL_DONE) && !freeing && releases_gone;
 
   // GC release and response
   wire gc_post = (state == CP_GC) && !pw_freeze && output_free && cp_gc_rsp_free;
@@ -212,7 +218,7 @@ module bza_ap_complete (
           end
         end
         CP_GC_WAIT: begin
-          if (!release_valid || pw_freeze) begin
+          if (releases_gone) begin
             state <= CP_UNLOCK;
           end
         end

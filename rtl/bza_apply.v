@@ -63,6 +63,7 @@ module bza_apply (
     ax_ap_r_rtag,
     ap_rel_valid,
     ra_ap_rel_ready,
+    ra_ap_rel_held,
     ap_rel_ppa,
     ap_rel_reason,
     ap_rel_seq,
@@ -156,6 +157,7 @@ module bza_apply (
   input wire ax_ap_r_last;
   output wire ap_rel_valid;
   input wire ra_ap_rel_ready;
+  input wire ra_ap_rel_held;
   output wire [BZA_PPA_W-1:0] ap_rel_ppa;
   output wire [2:0] ap_rel_reason;
   output wire [BZA_SEQ_W-1:0] ap_rel_seq;
@@ -682,6 +684,7 @@ module bza_apply (
       .cp_old_rd_data(old_rd_data),
       .ap_rel_valid(ap_rel_valid),
       .ra_ap_rel_ready(ra_ap_rel_ready),
+      .ra_ap_rel_held(ra_ap_rel_held),
       .ap_rel_ppa(ap_rel_ppa),
       .ap_rel_reason(ap_rel_reason),
       .ap_rel_seq(ap_rel_seq),

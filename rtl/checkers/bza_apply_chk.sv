@@ -41,6 +41,7 @@ module bza_apply_chk (
     input logic ax_ap_r_valid,
     input logic ap_rel_valid,
     input logic ra_ap_rel_ready,
+    input logic ra_ap_rel_held,
     input logic [31:0] ap_rel_ppa,
     input logic [2:0] ap_rel_reason,
     input logic [63:0] ap_rel_seq,
@@ -264,6 +265,10 @@ module bza_apply_chk (
   assert property (ap_rel_valid && !pw_freeze |-> seq_head != seq_tail
       && ap_rel_seq == seq_track[seq_head]);
 
+  // Pass a record only after the port has taken its releases
+  a_applied_after_releases :
+  assert property (ap_applied_valid && !pw_freeze |-> !ap_rel_valid && !ra_ap_rel_held);
+
   // Supply owed write data
   // A burst whose address the memory port took gets its W beats with gaps of
   // at most two cycles. The bound holds while the shadow map keeps its own
@@ -339,6 +344,7 @@ bind bza_apply bza_apply_chk u_apply_chk (
     .ax_ap_r_valid(ax_ap_r_valid),
     .ap_rel_valid(ap_rel_valid),
     .ra_ap_rel_ready(ra_ap_rel_ready),
+    .ra_ap_rel_held(ra_ap_rel_held),
     .ap_rel_ppa(ap_rel_ppa),
     .ap_rel_reason(ap_rel_reason),
     .ap_rel_seq(ap_rel_seq),

@@ -184,6 +184,10 @@ class Bench {
   int created_at_freeze_ = 0;
   bool prev_rel_valid_ = false;
   bool prev_rel_taken_ = false;
+
+  // Release arbiter output stage, by record sequence number
+  std::deque<uint64_t> rel_stage_;
+  bool rel_out_take_ = false;
   bool prev_rsp_valid_ = false;
   bool prev_rsp_taken_ = false;
   int ar_count_ = 0;
@@ -291,6 +295,7 @@ void Bench::ResetModels() {
   gc_err_pulse_due_ = false;
   log_pending_ = false;
   log_reported_ = false;
+  rel_stage_.clear();
 }
 
 void Bench::CreateRecord() {
@@ -494,7 +499,9 @@ void Bench::DriveInputs() {
   aw_ready_ = Chance(opt_.ready_percent);
   w_ready_ = Chance(opt_.ready_percent);
   ar_ready_ = Chance(opt_.ready_percent);
-  rel_ready_ = Chance(opt_.ready_percent);
+  // The arbiter's output stage holds two releases and drains at the port
+  rel_out_take_ = !rel_stage_.empty() && Chance(opt_.ready_percent);
+  rel_ready_ = Chance(opt_.ready_percent) && rel_stage_.size() < 2;
   d.rl_ap_ready = rl_ready_;
   d.sm_ap_new_rd_ready = new_ready_;
   d.ax_ap_aw_ready = aw_ready_;
@@ -503,6 +510,7 @@ void Bench::DriveInputs() {
   d.ax_ap_w_ready = w_ready_;
   d.ax_ap_ar_ready = ar_ready_;
   d.ra_ap_rel_ready = rel_ready_;
+  d.ra_ap_rel_held = !rel_stage_.empty();
   gc_ready_ = Chance(opt_.gc_ready_percent);
   d.gc_rsp_ready = gc_ready_;
   d.cr_l2p_base = kL2pBase;
@@ -847,6 +855,11 @@ void Bench::SampleBeforeEdge() {
       if (d.ap_applied_seq != rec.seq + 1) Fail("applied sequence is not record + 1", rec.seq);
       if (d.ap_applied_off != rec.end_off) Fail("applied offset is not the record end", rec.seq);
       if (window_[rec.window].held) Fail("applied before the window was unlocked", rec.seq);
+      if (!frozen_) {
+        for (uint64_t seq : rel_stage_) {
+          if (seq == rec.seq) Fail("applied while a release waits at the port", rec.seq);
+        }
+      }
       CheckApplied(rec);
       records_.pop_front();
       if (applied_ == 0) first_applied_cycle_ = cycle_;
@@ -855,6 +868,10 @@ void Bench::SampleBeforeEdge() {
       if (applied_ % 100 == 0) std::printf("  %s: %d records applied at cycle %llu\n", opt_.name.c_str(), applied_, static_cast<unsigned long long>(cycle_));
     }
   }
+  // Move releases through the output stage
+  if (rel_out_take_) rel_stage_.pop_front();
+  if (d.ap_rel_valid && rel_ready_) rel_stage_.push_back(d.ap_rel_seq);
+
   if (d.ap_cnt_fwd) ++fwd_pulses_;
   if (d.ap_cnt_reread) ++reread_pulses_;
   if (d.ap_paused) {
