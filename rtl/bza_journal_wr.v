@@ -67,6 +67,7 @@ module bza_journal_wr (
     jw_ap_gc_tag,
     jw_rel_valid,
     ra_jw_rel_ready,
+    ra_jw_rel_held,
     jw_rel_ppa,
     jw_rel_reason,
     jw_rel_seq,
@@ -164,6 +165,7 @@ module bza_journal_wr (
   output wire [BZA_GC_TAG_W-1:0] jw_ap_gc_tag;
   output wire jw_rel_valid;
   input wire ra_jw_rel_ready;
+  input wire ra_jw_rel_held;
   output wire [BZA_PPA_W-1:0] jw_rel_ppa;
   output wire [2:0] jw_rel_reason;
   output wire [BZA_SEQ_W-1:0] jw_rel_seq;
@@ -651,7 +653,8 @@ module bza_journal_wr (
   // Hold the applied pointer at a RELEASE record still releasing
   // The record's start offset is the durable tail before it, because records
   // are contiguous. A checkpoint must not pass the record before its PPAs
-  // have left the release port, or a power cut would lose them.
+  // have left the release port, or a power cut would lose them, so the job
+  // stays queued until the arbiter no longer holds any of its releases.
   assign jw_rel_hold = job_valid;
   assign jw_rel_hold_seq = job_seq;
   assign jw_rel_hold_off = job_start;
@@ -687,6 +690,7 @@ module bza_journal_wr (
       .new_state(sm_jw_new_rd_state),
       .jw_rel_valid(jw_rel_valid),
       .ra_jw_rel_ready(ra_jw_rel_ready),
+      .ra_jw_rel_held(ra_jw_rel_held),
       .jw_rel_ppa(jw_rel_ppa),
       .jw_rel_reason(jw_rel_reason),
       .jw_rel_seq(jw_rel_seq),

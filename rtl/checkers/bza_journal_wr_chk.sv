@@ -47,6 +47,9 @@ module bza_journal_wr_chk (
     jw_rel_ppa,
     jw_rel_reason,
     jw_rel_seq,
+    ra_jw_rel_held,
+    jw_rel_hold,
+    jw_rel_hold_seq,
     jw_pt_retire_pop_valid,
     jw_pt_retire_pop_cnt,
     jw_slot_free_valid,
@@ -104,6 +107,9 @@ module bza_journal_wr_chk (
   input logic [BZA_PPA_W-1:0] jw_rel_ppa;
   input logic [2:0] jw_rel_reason;
   input logic [BZA_SEQ_W-1:0] jw_rel_seq;
+  input logic ra_jw_rel_held;
+  input logic jw_rel_hold;
+  input logic [BZA_SEQ_W-1:0] jw_rel_hold_seq;
   input logic jw_pt_retire_pop_valid;
   input logic [3:0] jw_pt_retire_pop_cnt;
   input logic jw_slot_free_valid;
@@ -289,6 +295,17 @@ module bza_journal_wr_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       jw_fatal |-> !jw_ap_valid && !jw_rl_durable_valid)
   else $error("record made durable after a write error");
+
+  // Hold the pointer until the port takes every release
+  release_offer_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jw_rel_valid && !pw_freeze |-> jw_rel_hold && (jw_rel_hold_seq == jw_rel_seq))
+  else $error("release offered for a record the pointer does not wait at");
+
+  release_output_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ra_jw_rel_held && !pw_freeze |-> jw_rel_hold)
+  else $error("pointer hold dropped while a release waits at the port");
 
 endmodule
 

@@ -334,6 +334,11 @@ class Bench {
   bool cpl_ready_ = false;
   bool rel_ready_ = false;
 
+  // Release arbiter output stage, by record sequence number
+  std::deque<uint64_t> rel_stage_;
+  bool rel_out_take_ = false;
+  uint64_t rel_held_cycles_ = 0;
+
   // Measurements
   uint64_t latency_max_ = 0;
   uint64_t latency_sum_ = 0;
@@ -388,6 +393,7 @@ void Bench::ResetModel() {
   summary_sequenced_ = false;
   summary_durable_ = false;
   durable_seq_seen_ = kSeqMask;
+  rel_stage_.clear();
   acked_.assign(kRingBeats, 0);
   ack_cycle_.assign(kRingBeats, 0);
 }
@@ -609,8 +615,11 @@ void Bench::Drive() {
 
   cpl_ready_ = !chance(phase_.cpl_backpressure);
   top_->ca_jw_cpl_ready = cpl_ready_;
-  rel_ready_ = !chance(phase_.rel_backpressure);
+  // The arbiter's output stage holds two releases and drains at the port
+  rel_out_take_ = !rel_stage_.empty() && !chance(phase_.rel_backpressure);
+  rel_ready_ = !chance(phase_.rel_backpressure) && rel_stage_.size() < 2;
   top_->ra_jw_rel_ready = rel_ready_;
+  top_->ra_jw_rel_held = !rel_stage_.empty();
 }
 
 // Payload beats of a slot: every touched group, lanes of the command whose entry is kept
@@ -922,6 +931,16 @@ void Bench::ObserveDurable() {
 
 void Bench::ObserveReleases() {
   if (top_->jw_rel_valid && freeze_) report_.fail("release offered after the freeze");
+
+  // Check that a RELEASE record holds the pointer until the port takes its releases
+  if (!freeze_ && !rel_stage_.empty()) {
+    rel_held_cycles_++;
+    if (!top_->jw_rel_hold || top_->jw_rel_hold_seq > rel_stage_.front())
+      report_.fail("release of record %llu waits at the port with no hold on it",
+                   (unsigned long long)rel_stage_.front());
+  }
+  if (rel_out_take_) rel_stage_.pop_front();
+  if (top_->jw_rel_valid && rel_ready_) rel_stage_.push_back(top_->jw_rel_seq);
   if (top_->jw_rel_valid && rel_ready_) {
     if (jobs_.empty() || jobs_.front().next >= jobs_.front().releases.size()) {
       report_.fail("release of %08x with none expected", top_->jw_rel_ppa);
@@ -1164,6 +1183,7 @@ bool Bench::RunPhase(const Phase& phase) {
   stalls_ = 0;
   releases_ = 0;
   rollbacks_ = 0;
+  rel_held_cycles_ = 0;
   normal_after_freeze_ = 0;
   bursts_answered_ = 0;
   aw_count_ = 0;
@@ -1321,6 +1341,7 @@ bool Bench::RunPhase(const Phase& phase) {
   }
   if (phase.abort_percent > 0 && !freeze_ && rollbacks_ == 0) report_.fail("no rollback was exercised");
   if (phase.retire_total > 0 && !freeze_ && releases_ == 0) report_.fail("no release record was exercised");
+  if (phase.rel_backpressure > 0 && rel_held_cycles_ == 0) report_.fail("no release waited at the port");
   if (phase.gc_total > 0 && !freeze_ && (gc_records_ == 0 || (phase.gc_bad_percent > 0 && gc_errors_ == 0)))
     report_.fail("GC records or GC errors were not exercised");
   report_.note("%s: %d records durable, %d completed, %d releases, %d rollbacks, %d GC records, %d GC errors, "

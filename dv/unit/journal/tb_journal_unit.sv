@@ -89,6 +89,7 @@ module tb_journal_unit (
     jw_ap_gc_tag,
     jw_rel_valid,
     ra_jw_rel_ready,
+    ra_jw_rel_held,
     jw_rel_ppa,
     jw_rel_reason,
     jw_rel_seq,
@@ -201,6 +202,7 @@ module tb_journal_unit (
   output logic [BZA_GC_TAG_W-1:0] jw_ap_gc_tag;
   output logic jw_rel_valid;
   input logic ra_jw_rel_ready;
+  input logic ra_jw_rel_held;
   output logic [BZA_PPA_W-1:0] jw_rel_ppa;
   output logic [2:0] jw_rel_reason;
   output logic [BZA_SEQ_W-1:0] jw_rel_seq;
@@ -398,6 +400,7 @@ module tb_journal_unit (
       .jw_ap_gc_tag(jw_ap_gc_tag),
       .jw_rel_valid(jw_rel_valid),
       .ra_jw_rel_ready(ra_jw_rel_ready),
+      .ra_jw_rel_held(ra_jw_rel_held),
       .jw_rel_ppa(jw_rel_ppa),
       .jw_rel_reason(jw_rel_reason),
       .jw_rel_seq(jw_rel_seq),
