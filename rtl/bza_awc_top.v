@@ -460,8 +460,11 @@ module bza_awc_top (
   wire pw_cnt_glitch;
   wire pw_freeze;
   wire pw_taken;
+  wire ra_ap_rel_held;
   wire ra_ap_rel_ready;
+  wire ra_jw_rel_held;
   wire ra_jw_rel_ready;
+  wire ra_rp_rel_held;
   wire ra_rp_rel_ready;
   wire [BZA_AXI_ADDR_W-1:0] rd_ar_addr;
   wire [BZA_AXI_LEN_W-1:0] rd_ar_len;
@@ -900,6 +903,7 @@ module bza_awc_top (
       .jw_ap_gc_tag(jw_ap_gc_tag),
       .jw_rel_valid(jw_rel_valid),
       .ra_jw_rel_ready(ra_jw_rel_ready),
+      .ra_jw_rel_held(ra_jw_rel_held),
       .jw_rel_ppa(jw_rel_ppa),
       .jw_rel_reason(jw_rel_reason),
       .jw_rel_seq(jw_rel_seq),
@@ -989,6 +993,7 @@ module bza_awc_top (
       .ax_ap_r_last(ax_ap_r_last),
       .ap_rel_valid(ap_rel_valid),
       .ra_ap_rel_ready(ra_ap_rel_ready),
+      .ra_ap_rel_held(ra_ap_rel_held),
       .ap_rel_ppa(ap_rel_ppa),
       .ap_rel_reason(ap_rel_reason),
       .ap_rel_seq(ap_rel_seq),
@@ -1226,16 +1231,19 @@ module bza_awc_top (
       .ap_rel_ppa(ap_rel_ppa),
       .ap_rel_reason(ap_rel_reason),
       .ap_rel_seq(ap_rel_seq),
+      .ra_ap_rel_held(ra_ap_rel_held),
       .jw_rel_valid(jw_rel_valid),
       .ra_jw_rel_ready(ra_jw_rel_ready),
       .jw_rel_ppa(jw_rel_ppa),
       .jw_rel_reason(jw_rel_reason),
       .jw_rel_seq(jw_rel_seq),
+      .ra_jw_rel_held(ra_jw_rel_held),
       .rp_rel_valid(rp_rel_valid),
       .ra_rp_rel_ready(ra_rp_rel_ready),
       .rp_rel_ppa(rp_rel_ppa),
       .rp_rel_reason(rp_rel_reason),
       .rp_rel_seq(rp_rel_seq),
+      .ra_rp_rel_held(ra_rp_rel_held),
       .rel_valid(rel_valid),
       .rel_ready(rel_ready),
       .rel_ppa(rel_ppa),
@@ -1386,6 +1394,7 @@ module bza_awc_top (
       .ax_rp_b_resp(ax_rp_b_resp),
       .rp_rel_valid(rp_rel_valid),
       .ra_rp_rel_ready(ra_rp_rel_ready),
+      .ra_rp_rel_held(ra_rp_rel_held),
       .rp_rel_ppa(rp_rel_ppa),
       .rp_rel_reason(rp_rel_reason),
       .rp_rel_seq(rp_rel_seq),

@@ -32,6 +32,7 @@ module bza_replay (
     ax_rp_b_resp,
     rp_rel_valid,
     ra_rp_rel_ready,
+    ra_rp_rel_held,
     rp_rel_ppa,
     rp_rel_reason,
     rp_rel_seq,
@@ -100,6 +101,7 @@ module bza_replay (
   input wire [1:0] ax_rp_b_resp;
   output wire rp_rel_valid;
   input wire ra_rp_rel_ready;
+  input wire ra_rp_rel_held;
   output wire [BZA_PPA_W-1:0] rp_rel_ppa;
   output wire [2:0] rp_rel_reason;
   output wire [BZA_SEQ_W-1:0] rp_rel_seq;
@@ -372,6 +374,8 @@ module bza_replay (
   assign rp_busy = (state != T_IDLE);
 
   // Engine control and status
+  wire releases_gone = !rp_rel_valid && !ra_rp_rel_held;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= T_IDLE;
@@ -420,8 +424,10 @@ module bza_replay (
         end
 
         // Zero the stale ring and drain every transaction
+        // The stop point becomes the applied pointer, so a good stop also
+        // waits until the port has taken every release of the walk.
         T_FINISH: begin
-          if (zero_complete) begin
+          if (zero_complete && (pw_taken || run_fatal || releases_gone)) begin
             state <= T_IDLE;
             if (pw_taken) begin
               rp_quiesced <= 1'b1;

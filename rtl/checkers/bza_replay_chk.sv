@@ -25,6 +25,7 @@ module bza_replay_chk (
     input logic ax_rp_b_valid,
     input logic rp_rel_valid,
     input logic ra_rp_rel_ready,
+    input logic ra_rp_rel_held,
     input logic [31:0] rp_rel_ppa,
     input logic [2:0] rp_rel_reason,
     input logic [63:0] rp_rel_seq,
@@ -173,6 +174,10 @@ module bza_replay_chk (
   assert property (!(rp_done && rp_quiesced));
   a_init_with_done :
   assert property (rp_init_valid |-> rp_done);
+
+  // Move the pointer only after the port has taken every release
+  a_init_after_releases :
+  assert property (rp_init_valid |-> !rp_rel_valid && !ra_rp_rel_held);
   a_quiesced_drained :
   assert property ($rose(
       rp_quiesced
@@ -330,6 +335,7 @@ bind bza_replay bza_replay_chk u_replay_chk (
     .ax_rp_b_valid(ax_rp_b_valid),
     .rp_rel_valid(rp_rel_valid),
     .ra_rp_rel_ready(ra_rp_rel_ready),
+    .ra_rp_rel_held(ra_rp_rel_held),
     .rp_rel_ppa(rp_rel_ppa),
     .rp_rel_reason(rp_rel_reason),
     .rp_rel_seq(rp_rel_seq),

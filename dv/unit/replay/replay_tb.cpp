@@ -456,7 +456,10 @@ class Bench {
   Memory mem;
   std::mt19937& rng() { return rng_; }
   int errors() const { return errors_; }
+  uint64_t held_cycles() const { return rel_held_cycles_; }
   void SetReady(int percent) { opt_.ready_percent = percent; }
+  void StallAfter(size_t releases) { stall_after_ = releases; }
+  bool stall_done() const { return stall_done_; }
 
   void Fail(const std::string& what) {
     ++errors_;
@@ -523,6 +526,14 @@ class Bench {
   uint64_t ar_payload_ = 0;
   uint64_t aw_payload_ = 0;
   uint64_t rel_payload_ = 0;
+
+  // Release arbiter output stage
+  int rel_stage_ = 0;
+  uint64_t rel_held_cycles_ = 0;
+  size_t stall_after_ = 0;
+  bool stalling_ = false;
+  bool stall_done_ = false;
+  int quiet_cycles_ = 0;
   bool power_fail_ = false;
   bool ar_valid_before_power_ = false;
   bool aw_valid_before_power_ = false;
@@ -539,6 +550,7 @@ void Bench::DriveIdle() {
   dut_->ax_rp_w_ready = 0;
   dut_->ax_rp_b_valid = 0;
   dut_->ra_rp_rel_ready = 0;
+  dut_->ra_rp_rel_held = 0;
 }
 
 void Bench::Edge() {
@@ -556,6 +568,7 @@ void Bench::DropTraffic() {
   b_queue_.clear();
   last_b_due_ = 0;
   ar_was_valid_ = aw_was_valid_ = rel_was_valid_ = false;
+  rel_stage_ = 0;
 }
 
 void Bench::Cycle(RunResult& result, bool power_fail) {
@@ -574,7 +587,23 @@ void Bench::Cycle(RunResult& result, bool power_fail) {
     }
   }
   d.ax_rp_w_ready = w_open && Chance(limit);
-  d.ra_rp_rel_ready = d.rp_rel_valid && Chance(limit);
+  // Hold the port from the walk's last release until the replay has gone quiet
+  if (stall_after_ > 0 && !stall_done_ && result.releases.size() >= stall_after_) stalling_ = true;
+  if (stalling_) {
+    const bool quiet = result.err_pulses > 0 && reads_.empty() && aw_queue_.empty() && b_queue_.empty() &&
+                       !d.rp_ar_valid && !d.rp_aw_valid;
+    quiet_cycles_ = quiet ? quiet_cycles_ + 1 : 0;
+    if (quiet_cycles_ > 50) {
+      stalling_ = false;
+      stall_done_ = true;
+    }
+  }
+
+  // The arbiter's output stage holds two releases and drains at the port
+  const bool stage_take = rel_stage_ > 0 && !stalling_ && Chance(limit);
+  d.ra_rp_rel_ready = d.rp_rel_valid && Chance(limit) && rel_stage_ < 2;
+  d.ra_rp_rel_held = rel_stage_ > 0;
+  if (rel_stage_ > 0) ++rel_held_cycles_;
 
   // Return one read beat from any burst that is due
   d.ax_rp_r_valid = 0;
@@ -713,12 +742,15 @@ void Bench::Cycle(RunResult& result, bool power_fail) {
     result.releases.push_back({d.rp_rel_ppa, d.rp_rel_reason, d.rp_rel_seq});
   }
   if (read_finished) reads_.erase(reads_.begin() + static_cast<long>(finished_read));
+  rel_stage_ += (rel_fire ? 1 : 0) - (stage_take ? 1 : 0);
 
   d.clk = 1;
   d.eval();
   ++cycle_;
 
   // Status pulses
+  if (d.rp_init_valid && (d.rp_rel_valid || rel_stage_ > 0))
+    Fail("stop point applied while a release waits at the port");
   if (d.rp_init_valid) ++result.init_pulses;
   if (d.rp_cnt_replayed) ++result.replayed;
   if (d.rp_stop_valid) {
@@ -778,7 +810,7 @@ RunResult Bench::Run(uint32_t head_off, uint64_t head_seq, const Options& run_op
   if (!reads_.empty()) Fail("reads outstanding at the end");
   if (!aw_queue_.empty() || !b_queue_.empty()) Fail("writes outstanding at the end");
   if (d.rp_ar_valid || d.rp_aw_valid || d.rp_w_valid) Fail("request valid at the end");
-  for (int i = 0; i < 64 && d.rp_rel_valid; ++i) {
+  for (int i = 0; i < 64 && (d.rp_rel_valid || rel_stage_ > 0); ++i) {
     d.ra_rp_rel_ready = 1;
     Cycle(result, power_fail_);
   }
@@ -914,7 +946,8 @@ int RunCase(const std::string& name, uint32_t seed, int argc, char** argv) {
   };
 
   Options run_opt = opt;
-  if (name == "basic" || name == "wrap" || name == "seq_carry" || name == "random") {
+  if (name == "basic" || name == "wrap" || name == "seq_carry" || name == "random" ||
+      name == "release_stall") {
     build(records);
     // End of the journal: a zero beat, or the earlier lap's data for random
     if (name != "random") mem.SetRing(end_off, Beat{});
@@ -992,6 +1025,7 @@ int RunCase(const std::string& name, uint32_t seed, int argc, char** argv) {
 
   const Memory before = mem;
   const ModelResult want = ModelReplay(before, head_off, head_seq, ring.lpns, false);
+  if (name == "release_stall") bench.StallAfter(want.releases.size());
 
   bench.Reset(3 + static_cast<int>(rng() % 4));
 
@@ -1127,8 +1161,12 @@ int RunCase(const std::string& name, uint32_t seed, int argc, char** argv) {
       bench.Fail("sequence did not carry into the upper word");
     if (name == "wrap" && want.stop_off > head_off)
       bench.Fail("wrap case did not wrap");
+    if (name == "release_stall" && (want.releases.empty() || !bench.stall_done()))
+      bench.Fail("release port stall not exercised");
   }
 
+  std::printf("  %s: %llu cycles with a release held at the port\n", name.c_str(),
+              static_cast<unsigned long long>(bench.held_cycles()));
   std::printf("%s seed %u: %s\n", name.c_str(), seed, bench.errors() ? "FAILED" : "passed");
   std::fflush(stdout);
   return bench.errors() ? 1 : 0;
@@ -1158,7 +1196,7 @@ int main(int argc, char** argv) {
       "basic",           "wrap",           "seq_carry",         "torn",          "stale_lap",
       "bad_type",        "bad_length",     "full_lap",          "past_head",     "ring_read_error",
       "table_read_error", "table_write_error", "power_fail",    "power_rerun",   "reset_rerun",
-      "replay_twice",    "random"};
+      "replay_twice",    "random",         "release_stall"};
   int failed = 0;
   for (const auto& name : all) {
     if (test != "all" && test != name) continue;
