@@ -65,6 +65,16 @@ downstream ready held high the slice takes and gives one word per cycle. The
 data registers are not reset, because each output word is qualified by its
 valid.
 
+The release arbiter's slice also carries each release's source. A 2-bit count
+per source goes up when the arbiter takes a release from that source and down
+when the port takes one of its releases at ``rel_valid`` and ``rel_ready``.
+The arbiter reports each count as a flag (``ra_ap_rel_held``,
+``ra_jw_rel_held``, ``ra_rp_rel_held``), which is an OR of register bits. A
+source counts a record's releases as gone only when its own release register
+is empty and its flag is low, because a release still in the slice would be
+lost at a power cut. Each source waits on its own flag alone, so a stream of
+releases from one source never holds back another source's record.
+
 Unit interfaces
 ---------------
 
@@ -217,7 +227,10 @@ aborted slots and GC requests are marked journaled when their record is
 sequenced (``cs_pt_retire_take``, ``cs_pt_rollback_take``). Once a RELEASE
 record is durable, ``bza_jw_release`` releases its PPAs on ``jw_rel_*``, pops
 the retire entries, frees an aborted slot's rows and slot and posts its
-PROGRAM_FAIL completion. At most four RELEASE records can wait for their
+PROGRAM_FAIL completion. The job leaves its queue only after the port has
+taken its last release, because the queue head is the hold
+(``jw_rel_hold``) that keeps the applied pointer at the record. The slot free
+and the completion wait for the same point. At most four RELEASE records can wait for their
 releases, and while they wait the journal writer starts no further record.
 RELEASE records never enter the apply queue or the backlog.
 
@@ -257,9 +270,11 @@ slot's rows, its new-PPA and old-PPA rows, resolves stale MUs through the
 forwarding history or a re-read, and writes one strobed L2P burst. Up to eight
 applies are in flight. At each write response, in order, it releases the old
 PPAs that were mapped (reason overwritten, with the record's sequence
-number), frees the rows, pulses ``ap_slot_free``, unlocks the window and pulses
-``ap_applied_valid`` with the applied pointer (offset and sequence number of
-the next record). ``cr_apply_pause`` stops new window requests at a record
+number) and frees the rows. Once the port has taken the last release, it
+pulses ``ap_slot_free``, unlocks the window and pulses ``ap_applied_valid``
+with the applied pointer (offset and sequence number of the next record).
+A GC record likewise waits for its one release to be taken before it
+unlocks. ``cr_apply_pause`` stops new window requests at a record
 boundary, and ``ap_paused`` reports that no apply is in flight while paused.
 
 A GC record asks for a window with ``ap_rl_gc`` and a one-MU mask, reads the
@@ -292,6 +307,9 @@ no 515-beat buffer is needed. Ring reads use request tags 0 to 3 and table
 reads tag 8. Replay writes with AXI ID 2 through the memory port's third write
 port and releases through the release arbiter's third source, both at the
 lowest priority, because the other requesters are idle during replay.
+The stop point becomes the applied pointer, so a replay that stops without a
+fatal error or a power failure sets ``rp_done`` and pulses ``rp_init_valid``
+only after the port has taken every release of the walk.
 
 L2P reader
 ~~~~~~~~~~
