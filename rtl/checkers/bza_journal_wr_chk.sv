@@ -303,8 +303,7 @@ module bza_journal_wr_chk (
   else $error("release offered for a record the pointer does not wait at");
 
   release_output_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ra_jw_rel_held && !pw_freeze |-> jw_rel_hold)
+  assert property (@(posedge clk) disable iff (!rst_n) ra_jw_rel_held && !pw_freeze |-> jw_rel_hold)
   else $error("pointer hold dropped while a release waits at the port");
 
 endmodule
