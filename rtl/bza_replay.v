@@ -56,6 +56,7 @@ module bza_replay (
   localparam integer BURST_W = BEAT_W + 1;
   localparam [BURST_W-1:0] BURST_MAX = 5'd16;
   localparam [3:0] ZERO_OUTSTANDING = 4'd8;
+  localparam [3:0] STOP_AXI = 4'd6;
   localparam [3:0] STOP_POWER = 4'd7;
 
   // Ring reads use tags 0 to 3 and table reads tag 8
@@ -116,6 +117,8 @@ module bza_replay (
 
   reg [1:0] state;
   reg run_fatal;
+  reg ring_fault;
+  reg stop_held;
   wire start = cr_replay_start && (state == T_IDLE);
   wire zero_phase = (state == T_FINISH);
 
@@ -159,6 +162,22 @@ module bza_replay (
   // Route write responses by phase
   wire wk_b_valid = ax_rp_b_valid && !zero_phase;
   wire zero_b = ax_rp_b_valid && zero_phase;
+
+  // Keep every ring read error, used or not
+  // A restart or a stale slot drops beats with their response, and beats
+  // read ahead past the stop are never used, so the walk alone would miss
+  // their errors.
+  wire ring_error = fe_r_valid && (ax_rp_r_resp != BZA_AXI_OKAY);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_fault <= 1'b0;
+    end else if (start) begin
+      ring_fault <= 1'b0;
+    end else if (ring_error) begin
+      ring_fault <= 1'b1;
+    end
+  end
 
   bza_rp_fetch u_fetch (
       .clk(clk),
@@ -282,12 +301,13 @@ module bza_replay (
 
   wire zero_halt = pw_taken || run_fatal;
   wire zero_load = zero_phase && !zero_halt && !zero_aw_valid &&
-      (zero_aw_left != {BUDGET_W{1'b0}}) && (zero_b_out != ZERO_OUTSTANDING);
+      (zero_aw_left != {BUDGET_W{1'b0}}) && (zero_b_out != ZERO_OUTSTANDING) && !stop_held;
   wire zero_w_valid = (zero_w_bursts != 4'd0);
   wire zero_w_last = ({1'b0, zero_w_beat} == w_burst - 1'b1);
   wire zero_w_fire = zero_phase && zero_w_valid && ax_rp_w_ready;
   wire zero_drained = !zero_aw_valid && (zero_w_bursts == 4'd0) && (zero_b_out == 4'd0) && fe_idle;
-  wire zero_complete = zero_drained && (zero_halt || (zero_aw_left == {BUDGET_W{1'b0}}));
+  wire zero_complete = zero_drained && !stop_held &&
+      (zero_halt || (zero_aw_left == {BUDGET_W{1'b0}}));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -376,6 +396,7 @@ module bza_replay (
     if (!rst_n) begin
       state <= T_IDLE;
       run_fatal <= 1'b0;
+      stop_held <= 1'b0;
       rp_done <= 1'b0;
       rp_quiesced <= 1'b0;
       rp_stop_reason <= 4'd0;
@@ -404,14 +425,11 @@ module bza_replay (
           end
         end
 
-        // Record the stop point
+        // Hold the stop point
         T_WALK: begin
           if (wk_stop) begin
             state <= T_FINISH;
-            rp_stop_valid <= 1'b1;
-            rp_stop_reason <= wk_stop_reason;
-            rp_stop_off <= wk_rec_off;
-            rp_stop_seq <= wk_exp_seq;
+            stop_held <= 1'b1;
             if (wk_stop_fatal) begin
               run_fatal <= 1'b1;
               rp_fatal  <= 1'b1;
@@ -419,8 +437,23 @@ module bza_replay (
           end
         end
 
-        // Zero the stale ring and drain every transaction
+        // Report the stop point once every ring read has returned
+        // A late error response still turns the stop into a fatal one, so the
+        // reason is settled, and the zeroing starts, only after the drain.
         T_FINISH: begin
+          if (stop_held && fe_idle) begin
+            stop_held <= 1'b0;
+            rp_stop_valid <= 1'b1;
+            rp_stop_reason <= ring_fault ? STOP_AXI : wk_stop_reason;
+            rp_stop_off <= wk_rec_off;
+            rp_stop_seq <= wk_exp_seq;
+            if (ring_fault) begin
+              run_fatal <= 1'b1;
+              rp_fatal  <= 1'b1;
+            end
+          end
+
+          // Zero the stale ring and drain every transaction
           if (zero_complete) begin
             state <= T_IDLE;
             if (pw_taken) begin
