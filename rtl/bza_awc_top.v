@@ -510,6 +510,7 @@ module bza_awc_top (
   wire rp_busy;
   wire rp_cnt_replayed;
   wire rp_done;
+  wire rp_err_axi;
   wire rp_fatal;
   wire rp_init_valid;
   wire rp_quiesced;
@@ -1345,6 +1346,7 @@ module bza_awc_top (
       .rp_busy(rp_busy),
       .rp_done(rp_done),
       .rp_fatal(rp_fatal),
+      .rp_err_axi(rp_err_axi),
       .rp_stop_valid(rp_stop_valid),
       .rp_stop_reason(rp_stop_reason),
       .rp_stop_off(rp_stop_off),
@@ -1398,7 +1400,8 @@ module bza_awc_top (
       .rp_init_valid(rp_init_valid),
       .rp_cnt_replayed(rp_cnt_replayed),
       .rp_stop_valid(rp_stop_valid),
-      .rp_fatal(rp_fatal)
+      .rp_fatal(rp_fatal),
+      .rp_err_axi(rp_err_axi)
   );
 
 endmodule

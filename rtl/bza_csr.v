@@ -80,6 +80,7 @@ module bza_csr (
     rp_busy,
     rp_done,
     rp_fatal,
+    rp_err_axi,
     rp_stop_valid,
     rp_stop_reason,
     rp_stop_off,
@@ -170,6 +171,7 @@ module bza_csr (
   input wire rp_busy;
   input wire rp_done;
   input wire rp_fatal;
+  input wire rp_err_axi;
   input wire rp_stop_valid;
   input wire [3:0] rp_stop_reason;
   input wire [BZA_RING_OFF_W-1:0] rp_stop_off;
@@ -648,7 +650,7 @@ module bza_csr (
     end
   end
 
-  assign log_read_fatal = ap_err_axi || (rd_fatal && !rd_fatal_seen);
+  assign log_read_fatal = ap_err_axi || rp_err_axi || (rd_fatal && !rd_fatal_seen);
 
   // Catch up over finished RELEASE records
   // RELEASE records never pass the apply engine. Once no record is in flight,

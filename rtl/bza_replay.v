@@ -44,7 +44,8 @@ module bza_replay (
     rp_init_valid,
     rp_cnt_replayed,
     rp_stop_valid,
-    rp_fatal
+    rp_fatal,
+    rp_err_axi
 );
 
   `include "bza_params.vh"
@@ -114,6 +115,7 @@ module bza_replay (
   output wire rp_cnt_replayed;
   output reg rp_stop_valid;
   output reg rp_fatal;
+  output wire rp_err_axi;
 
   reg [1:0] state;
   reg run_fatal;
@@ -249,7 +251,8 @@ module bza_replay (
       .wk_rec_off(wk_rec_off),
       .wk_exp_seq(wk_exp_seq),
       .wk_room(wk_room),
-      .wk_applied(rp_cnt_replayed)
+      .wk_applied(rp_cnt_replayed),
+      .wk_l2p_err(rp_err_axi)
   );
 
   // AR output stage

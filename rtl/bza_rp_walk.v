@@ -45,7 +45,8 @@ module bza_rp_walk (
     wk_rec_off,
     wk_exp_seq,
     wk_room,
-    wk_applied
+    wk_applied,
+    wk_l2p_err
 );
 
   `include "bza_params.vh"
@@ -137,6 +138,7 @@ module bza_rp_walk (
   output wire [BZA_SEQ_W-1:0] wk_exp_seq;
   output wire [BUDGET_W-1:0] wk_room;
   output wire wk_applied;
+  output reg wk_l2p_err;
 
   integer lane;
   integer mu;
@@ -372,6 +374,15 @@ module bza_rp_walk (
   always @(posedge clk) begin
     if (crc_valid) begin
       crc_result <= crc_value;
+    end
+  end
+
+  // Flag the first error response of a table read
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wk_l2p_err <= 1'b0;
+    end else begin
+      wk_l2p_err <= old_wr && (ax_rp_r_resp != BZA_AXI_OKAY) && !r_err;
     end
   end
 
