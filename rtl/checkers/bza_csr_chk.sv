@@ -17,6 +17,8 @@ module bza_csr_chk (
     ap_fatal,
     rd_fatal,
     rp_fatal,
+    rp_err_axi,
+    log_read_fatal,
     rp_init_valid,
     ap_applied_valid,
     cr_debounce,
@@ -43,6 +45,8 @@ module bza_csr_chk (
   input logic ap_fatal;
   input logic rd_fatal;
   input logic rp_fatal;
+  input logic rp_err_axi;
+  input logic log_read_fatal;
   input logic rp_init_valid;
   input logic ap_applied_valid;
   input logic [BZA_DEBOUNCE_W-1:0] cr_debounce;
@@ -108,6 +112,11 @@ module bza_csr_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       ax_wr_err || jw_fatal || ap_fatal || rd_fatal || rp_fatal |=> cr_fatal)
   else $error("a fatal error did not set FATAL");
+
+  // Replay's table read errors are logged like the other fatal reads
+  replay_read_error_logged :
+  assert property (@(posedge clk) disable iff (!rst_n) rp_err_axi |-> log_read_fatal)
+  else $error("a replay table read error was not logged as AXI_READ_ERROR");
 
   // Replay ends while the apply engine is idle
   one_pointer_source :

@@ -11,6 +11,7 @@ module bza_replay_chk (
     input logic [7:0] rp_ar_len,
     input logic [3:0] rp_ar_rtag,
     input logic ax_rp_r_valid,
+    input logic [1:0] ax_rp_r_resp,
     input logic ax_rp_r_last,
     input logic [3:0] ax_rp_r_rtag,
     input logic rp_aw_valid,
@@ -23,6 +24,7 @@ module bza_replay_chk (
     input logic [15:0] rp_w_strb,
     input logic rp_w_last,
     input logic ax_rp_b_valid,
+    input logic [1:0] ax_rp_b_resp,
     input logic rp_rel_valid,
     input logic ra_rp_rel_ready,
     input logic [31:0] rp_rel_ppa,
@@ -34,6 +36,10 @@ module bza_replay_chk (
     input logic rp_init_valid,
     input logic rp_cnt_replayed,
     input logic [13:0] rp_stop_off,
+    input logic rp_stop_valid,
+    input logic [3:0] rp_stop_reason,
+    input logic rp_fatal,
+    input logic rp_err_axi,
     input logic zero_phase,
     input logic [4:0] walk_state,
     input logic [63:0] exp_seq,
@@ -47,6 +53,7 @@ module bza_replay_chk (
   localparam logic [4:0] S_IDLE = 5'd0;
   localparam logic [4:0] S_L2P_R = 5'd7;
   localparam logic [4:0] S_NEXT = 5'd19;
+  localparam logic [3:0] STOP_AXI = 4'd6;
   localparam int RING_BEATS = 16384;
   localparam int BURSTS = 16;
 
@@ -182,6 +189,62 @@ module bza_replay_chk (
       rp_done
   ) |-> fetch_idle && w_open == 0 && b_open == 0 && !rp_ar_valid && !rp_aw_valid);
 
+  // Error responses of one replay
+  // Every read error, used or not, and every table write error stop the walk
+  // with reason 6. Responses end before the stop is reported.
+  wire  read_error = ax_rp_r_valid && ax_rp_r_resp != 2'b00;
+  wire  table_read_error = read_error && ax_rp_r_rtag == RTAG_TABLE;
+  wire  walk_write_error = ax_rp_b_valid && !zero_phase && ax_rp_b_resp != 2'b00;
+  wire  zero_write_error = ax_rp_b_valid && zero_phase && ax_rp_b_resp != 2'b00;
+
+  // Track the errors and the stop report
+  logic error_seen;
+  logic table_error_seen;
+  logic zero_failed;
+  logic stop_reported;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_seen <= 1'b0;
+      table_error_seen <= 1'b0;
+      zero_failed <= 1'b0;
+      stop_reported <= 1'b0;
+    end else if (!rp_busy) begin
+      error_seen <= 1'b0;
+      table_error_seen <= 1'b0;
+      zero_failed <= 1'b0;
+      stop_reported <= 1'b0;
+    end else begin
+      if (read_error || walk_write_error) error_seen <= 1'b1;
+      if (table_read_error) table_error_seen <= 1'b1;
+      if (zero_write_error) zero_failed <= 1'b1;
+      if (rp_stop_valid) stop_reported <= 1'b1;
+    end
+  end
+
+  a_error_stop :
+  assert property (rp_stop_valid && error_seen |-> rp_stop_reason == STOP_AXI && rp_fatal);
+  a_error_no_zero :
+  assert property (rp_aw_valid && zero_phase |-> !error_seen);
+  a_no_read_after_stop :
+  assert property (stop_reported |-> !ax_rp_r_valid);
+  a_stop_before_end :
+  assert property ($rose(rp_done || rp_quiesced) |-> stop_reported);
+  a_stop_once :
+  assert property (rp_stop_valid |-> !stop_reported);
+
+  // A zeroing write error keeps the stop reason and ends the zeroing
+  a_zero_error_fatal :
+  assert property (zero_write_error |=> rp_fatal && $stable(rp_stop_reason));
+  a_zero_error_halt :
+  assert property (zero_phase && $rose(rp_aw_valid) |-> !$past(zero_failed));
+
+  // Log the first error of a table read once
+  a_table_error_logged :
+  assert property (table_read_error && !table_error_seen |=> rp_err_axi);
+  a_table_error_once :
+  assert property (rp_err_axi |-> $past(table_read_error && !table_error_seen));
+
   // Stop within the bound after a power failure
   // The bound is 280 A + 2 R + 147 cycles, where the memory accepts every
   // request within A cycles and answers within R (A = 8, R = 256, as in the
@@ -302,6 +365,10 @@ module bza_replay_chk (
   cover property ($rose(rp_quiesced));
   c_quiesce_judged :
   cover property (pw_taken && $fell(rp_busy) && envelope_kept);
+  c_error_stop :
+  cover property (rp_stop_valid && error_seen);
+  c_table_error_logged :
+  cover property (rp_err_axi);
 
 endmodule
 
@@ -316,6 +383,7 @@ bind bza_replay bza_replay_chk u_replay_chk (
     .rp_ar_len(rp_ar_len),
     .rp_ar_rtag(rp_ar_rtag),
     .ax_rp_r_valid(ax_rp_r_valid),
+    .ax_rp_r_resp(ax_rp_r_resp),
     .ax_rp_r_last(ax_rp_r_last),
     .ax_rp_r_rtag(ax_rp_r_rtag),
     .rp_aw_valid(rp_aw_valid),
@@ -328,6 +396,7 @@ bind bza_replay bza_replay_chk u_replay_chk (
     .rp_w_strb(rp_w_strb),
     .rp_w_last(rp_w_last),
     .ax_rp_b_valid(ax_rp_b_valid),
+    .ax_rp_b_resp(ax_rp_b_resp),
     .rp_rel_valid(rp_rel_valid),
     .ra_rp_rel_ready(ra_rp_rel_ready),
     .rp_rel_ppa(rp_rel_ppa),
@@ -339,6 +408,10 @@ bind bza_replay bza_replay_chk u_replay_chk (
     .rp_init_valid(rp_init_valid),
     .rp_cnt_replayed(rp_cnt_replayed),
     .rp_stop_off(rp_stop_off),
+    .rp_stop_valid(rp_stop_valid),
+    .rp_stop_reason(rp_stop_reason),
+    .rp_fatal(rp_fatal),
+    .rp_err_axi(rp_err_axi),
     .zero_phase(zero_phase),
     .walk_state(u_walk.state),
     .exp_seq(u_walk.exp_seq),

@@ -96,6 +96,7 @@ struct Errors {
   bool read_error = false;
   uint32_t read_tag = 0;
   bool fatal_read = false;
+  bool replay_read = false;
   bool replay_stop = false;
   uint32_t stop_reason = 0;
   uint32_t stop_off = 0;
@@ -260,6 +261,7 @@ class Bench {
     dut_->rp_busy = 0;
     dut_->rp_done = 0;
     dut_->rp_fatal = 0;
+    dut_->rp_err_axi = 0;
     dut_->rp_stop_valid = 0;
     dut_->rp_stop_reason = 0;
     dut_->rp_stop_off = 0;
@@ -295,6 +297,7 @@ class Bench {
     dut_->rd_err_axi = e.read_error;
     dut_->rd_err_tag = e.read_tag;
     dut_->ap_err_axi = e.fatal_read;
+    dut_->rp_err_axi = e.replay_read;
     dut_->rp_stop_valid = e.replay_stop;
     if (e.replay_stop) {
       dut_->rp_stop_reason = e.stop_reason;
@@ -317,7 +320,8 @@ class Bench {
       fatal_ = true;
     }
     if (e.read_error) log_entry(5, e.read_tag, 0);
-    if (e.fatal_read) log_entry(5, 0, 0);
+    // Fatal reads of one cycle share one entry
+    if (e.fatal_read || e.replay_read) log_entry(5, 0, 0);
     if (e.replay_stop) log_entry(6, 0, (e.stop_off << 16) | e.stop_reason);
     if (e.gc_error) log_entry(7, 0, e.gc_tag);
     errors_next_ = Errors();
@@ -686,6 +690,7 @@ class Bench {
     e.read_error = chance(50);
     e.read_tag = rng_() & 0xFFFF;
     e.fatal_read = chance(20);
+    e.replay_read = chance(20);
     e.replay_stop = chance(30);
     e.stop_reason = 1 + uint32_t(rng_() % 7);
     e.stop_off = uint32_t(rng_() & BZA_RING_OFF_MASK);
@@ -869,20 +874,22 @@ class Bench {
     expect_read(BZA_REG_IRQ_STATUS, 0);
   }
 
-  // Each fatal level sets FATAL and IRQ bit 0, and a prefetch read error also
-  // logs one AXI_READ_ERROR with host tag 0 however long it stays high
+  // Each fatal level sets FATAL and IRQ bit 0. A prefetch read error also
+  // logs one AXI_READ_ERROR with host tag 0 however long it stays high, and
+  // so does the pulse of an apply or replay table read error.
   void check_fatal_sources() {
-    for (int source = 0; source < 3; source++) {
+    for (int source = 0; source < 4; source++) {
       reset();
       write(BZA_REG_CTRL, 1, 0x1);
       rw_[BZA_REG_CTRL] = 1;
       for (int k = 0; k < 5; k++) tick();
       if (read(BZA_REG_STATUS) & BZA_STATUS_FATAL_MASK) report_.fail("FATAL set before the error");
-      uint8_t* level[3] = {&dut_->ap_fatal, &dut_->rd_fatal, &dut_->rp_fatal};
+      uint8_t* level[4] = {&dut_->ap_fatal, &dut_->rd_fatal, &dut_->rp_fatal, &dut_->rp_fatal};
       *level[source] = 1;
-      if (source == 0) {
+      if (source == 0 || source == 3) {
         Errors e;
-        e.fatal_read = true;
+        e.fatal_read = source == 0;
+        e.replay_read = source == 3;
         errors_next_ = e;
       } else if (source == 1) {
         log_entry(5, 0, 0);

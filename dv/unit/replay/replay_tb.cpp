@@ -174,6 +174,7 @@ struct Encoder {
 struct Memory {
   std::map<uint64_t, Beat> beats;
   std::set<uint64_t> read_errors;   // beat addresses whose reads return SLVERR
+  std::set<uint64_t> read_errors_once;  // the same for the first read only
   std::set<uint64_t> write_errors;  // beat addresses whose writes return SLVERR
 
   static Beat Filler(uint64_t addr) {
@@ -219,6 +220,7 @@ struct ModelResult {
   uint64_t stop_seq = 0;
   uint32_t zero_beats = 0;
   bool fatal = false;
+  bool table_read_error = false;
   int applied = 0;
   std::vector<Release> releases;
   std::vector<uint32_t> record_offsets;       // start of each applied record
@@ -291,7 +293,10 @@ ModelResult ModelReplay(Memory mem, uint32_t head_off, uint64_t head_seq,
       const uint64_t addr = kL2pBase + 16ull * (lpn >> 2);
       const unsigned groups = len - 2;
       for (unsigned g = 0; g < groups; ++g) {
-        if (mem.read_errors.count(addr + 16 * g)) return stop(kStopAxi, true), out;
+        if (mem.read_errors.count(addr + 16 * g)) {
+          out.table_read_error = true;
+          return stop(kStopAxi, true), out;
+        }
       }
       for (unsigned g = 0; g < groups; ++g) {
         if (mem.write_errors.count(addr + 16 * g)) return stop(kStopAxi, true), out;
@@ -311,7 +316,10 @@ ModelResult ModelReplay(Memory mem, uint32_t head_off, uint64_t head_seq,
       const uint32_t src = static_cast<uint32_t>(rec[1].lo);
       const uint32_t dst = static_cast<uint32_t>(rec[1].lo >> 32);
       const uint64_t addr = (kL2pBase + 4ull * lpn) & ~0xFull;
-      if (mem.read_errors.count(addr)) return stop(kStopAxi, true), out;
+      if (mem.read_errors.count(addr)) {
+        out.table_read_error = true;
+        return stop(kStopAxi, true), out;
+      }
       if (mem.Entry(lpn) == src) {
         if (mem.write_errors.count(addr)) return stop(kStopAxi, true), out;
         mem.SetEntry(lpn, dst);
@@ -437,6 +445,7 @@ struct RunResult {
   bool fatal = false;
   int init_pulses = 0;
   int err_pulses = 0;
+  int table_error_pulses = 0;
   int replayed = 0;
   std::vector<Release> releases;
   uint64_t cycles = 0;
@@ -593,7 +602,8 @@ void Bench::Cycle(RunResult& result, bool power_fail) {
     d.ax_rp_r_data[1] = static_cast<uint32_t>(beat.lo >> 32);
     d.ax_rp_r_data[2] = static_cast<uint32_t>(beat.hi);
     d.ax_rp_r_data[3] = static_cast<uint32_t>(beat.hi >> 32);
-    d.ax_rp_r_resp = mem.read_errors.count(addr) ? 2 : 0;
+    const bool first_read_fails = mem.read_errors_once.erase(addr) != 0;
+    d.ax_rp_r_resp = (mem.read_errors.count(addr) || first_read_fails) ? 2 : 0;
     d.ax_rp_r_rtag = burst.tag;
     ++burst.sent;
     d.ax_rp_r_last = burst.sent == burst.beats;
@@ -721,6 +731,7 @@ void Bench::Cycle(RunResult& result, bool power_fail) {
   // Status pulses
   if (d.rp_init_valid) ++result.init_pulses;
   if (d.rp_cnt_replayed) ++result.replayed;
+  if (d.rp_err_axi) ++result.table_error_pulses;
   if (d.rp_stop_valid) {
     ++result.err_pulses;
     result.reason = d.rp_stop_reason;
@@ -799,6 +810,8 @@ void Bench::Compare(const RunResult& got, const ModelResult& want, const Memory&
     Fail(text);
   }
   if (got.err_pulses != 1) Fail("stop not logged exactly once");
+  if (got.table_error_pulses != (want.table_read_error ? 1 : 0))
+    Fail("table read error not flagged exactly once");
   if (got.init_pulses != (want.fatal ? 0 : 1)) Fail("init pulse count wrong");
   if (got.fatal != want.fatal) Fail("fatal flag wrong");
   if (got.replayed != want.applied) {
@@ -879,6 +892,7 @@ int RunCase(const std::string& name, uint32_t seed, int argc, char** argv) {
   uint32_t head_off = rng() % kRingBeats;
   uint64_t head_seq = 1000 + rng() % 100000;
   if (name == "wrap") head_off = kRingBeats - 23;
+  if (name == "ring_dropped_error") head_off &= ~15u;
   if (name == "seq_carry") head_seq = 0x00000000FFFFFFFDull;
   if (name == "full_lap" || name == "past_head") head_off = rng() % 64;
 
@@ -968,6 +982,20 @@ int RunCase(const std::string& name, uint32_t seed, int argc, char** argv) {
     build(records);
     const uint32_t victim = starts[rng() % starts.size()];
     mem.read_errors.insert(Memory::RingAddr(victim + rng() % 2));
+  } else if (name == "ring_dropped_error") {
+    // A RELEASE record at an aligned head, then an error on the first read of
+    // a later beat of the first burst. The rewind for the record's second pass
+    // drops that read, so the walk only sees the good second read.
+    std::vector<uint32_t> retired(1 + ring.Draw(8)), dropped(ring.Draw(8));
+    for (auto& p : retired) p = ring.Fresh();
+    for (auto& p : dropped) p = ring.Fresh();
+    const auto release = Encoder::ReleaseRecord(retired, {}, dropped, false, ring.seq);
+    starts.push_back(ring.off);
+    ring.Put(release);
+    build(records);
+    mem.SetRing(end_off, Beat{});
+    const uint32_t victim = head_off + release.size() + ring.Draw(16 - release.size());
+    mem.read_errors_once.insert(Memory::RingAddr(victim));
   } else if (name == "table_read_error" || name == "table_write_error") {
     build(records);
     const uint32_t lpn = ring.touched.empty() ? ring.lpns[0] : ring.touched[rng() % ring.touched.size()];
@@ -991,7 +1019,14 @@ int RunCase(const std::string& name, uint32_t seed, int argc, char** argv) {
               head_off, static_cast<unsigned long long>(head_seq), records, opt.ready_percent);
 
   const Memory before = mem;
-  const ModelResult want = ModelReplay(before, head_off, head_seq, ring.lpns, false);
+  ModelResult want = ModelReplay(before, head_off, head_seq, ring.lpns, false);
+  // An error on a read whose beat the walk never uses still ends the replay
+  // as a fatal stop, at the stop point the walk reaches, with nothing zeroed
+  if (!before.read_errors_once.empty()) {
+    want.reason = kStopAxi;
+    want.fatal = true;
+    want.zero_beats = 0;
+  }
 
   bench.Reset(3 + static_cast<int>(rng() % 4));
 
@@ -1123,6 +1158,8 @@ int RunCase(const std::string& name, uint32_t seed, int argc, char** argv) {
       bench.Fail("bad length case not built as intended");
     if ((name == "ring_read_error" || name == "table_read_error") && want.reason != kStopAxi)
       bench.Fail("read error case not built as intended");
+    if (name == "ring_dropped_error" && !bench.mem.read_errors_once.empty())
+      bench.Fail("the failing first read never came");
     if (name == "seq_carry" && (want.stop_seq >> 32) == 0)
       bench.Fail("sequence did not carry into the upper word");
     if (name == "wrap" && want.stop_off > head_off)
@@ -1157,8 +1194,8 @@ int main(int argc, char** argv) {
   const std::vector<std::string> all = {
       "basic",           "wrap",           "seq_carry",         "torn",          "stale_lap",
       "bad_type",        "bad_length",     "full_lap",          "past_head",     "ring_read_error",
-      "table_read_error", "table_write_error", "power_fail",    "power_rerun",   "reset_rerun",
-      "replay_twice",    "random"};
+      "ring_dropped_error", "table_read_error", "table_write_error", "power_fail", "power_rerun",
+      "reset_rerun",     "replay_twice",   "random"};
   int failed = 0;
   for (const auto& name : all) {
     if (test != "all" && test != name) continue;
