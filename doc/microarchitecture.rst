@@ -293,6 +293,21 @@ reads tag 8. Replay writes with AXI ID 2 through the memory port's third write
 port and releases through the release arbiter's third source, both at the
 lowest priority, because the other requesters are idle during replay.
 
+The walk stops with reason 6 at the first error beat that it uses, and after
+a table read or table write whose response was an error. A ring beat can also
+be dropped with its response, by the rewind of a RELEASE record, by a slot
+marked stale, or because it was read ahead past the stop. The engine therefore
+keeps every ring read error of the run in ``ring_fault``, whether the beat is
+used or not. After the walk stops, the engine holds the stop (``stop_held``)
+until every ring read has returned, and only then reports it on
+``rp_stop_valid``. A held ring error turns the report into reason 6 and sets
+``rp_fatal``, so the zeroing, which waits for the report, never starts. Such
+a walk still ends where it would have ended without the error. The first
+error beat of a table read also pulses ``rp_err_axi``, which the CSR block
+logs as AXI_READ_ERROR with host tag 0, beside the apply engine's
+``ap_err_axi``. An error response on a zeroing write sets ``rp_fatal`` and
+ends the zeroing, and the reported reason stays.
+
 L2P reader
 ~~~~~~~~~~
 
