@@ -82,6 +82,7 @@ module bza_replay_formal (
   wire rp_cnt_replayed;
   wire rp_stop_valid;
   wire rp_fatal;
+  wire rp_err_axi;
 
   bza_replay u_dut (
       .clk(clk),
@@ -127,7 +128,8 @@ module bza_replay_formal (
       .rp_init_valid(rp_init_valid),
       .rp_cnt_replayed(rp_cnt_replayed),
       .rp_stop_valid(rp_stop_valid),
-      .rp_fatal(rp_fatal)
+      .rp_fatal(rp_fatal),
+      .rp_err_axi(rp_err_axi)
   );
 
   // Start in reset
@@ -330,7 +332,10 @@ module bza_replay_formal (
     end
   end
 
-  wire [RANK_W-1:0] finish_rest = ((zero_rest > fetch_rest) ? zero_rest : fetch_rest) + 1'b1;
+  // A held stop is reported a cycle after the ring reads drain
+  wire stop_held = u_dut.stop_held;
+  wire [RANK_W-1:0] finish_rest = stop_held ? fetch_rest + 2'd2 :
+      ((zero_rest > fetch_rest) ? zero_rest : fetch_rest) + 1'b1;
 
   // Keep the zeroing bursts that still owe W beats
   // Each length is the one the W side will compute once the bursts ahead of
@@ -418,6 +423,7 @@ module bza_replay_formal (
       assert (write_count <= CNT_W'(9));
       assert (zero_queued == u_dut.zero_w_bursts);
       assert (zero_queued != '0 || u_dut.zero_w_beat == '0);
+      if (!finishing) assert (!stop_held);
       if (idle) begin
         assert (walk_state == S_IDLE && !walk_stop);
         assert (u_dut.zero_w_bursts == '0 && !u_dut.zero_aw_valid && u_dut.zero_b_out == '0);
@@ -439,6 +445,11 @@ module bza_replay_formal (
       end
       if (finishing) begin
         assert (walk_state == S_IDLE && !walk_stop);
+        if (stop_held) begin
+          assert (u_dut.zero_w_bursts == '0 && !u_dut.zero_aw_valid && u_dut.zero_b_out == '0);
+        end else begin
+          assert (u_dut.u_fetch.slot_busy == '0);
+        end
         assert (8'(u_dut.zero_b_out) == 8'(write_count) + 8'(u_dut.zero_w_bursts));
         assert (owed + CNT_W'(u_dut.zero_aw_valid) == CNT_W'(u_dut.zero_w_bursts));
         assert (u_dut.zero_b_out <= 4'd8);
