@@ -653,11 +653,32 @@ module bza_journal_wr (
   // Hold the applied pointer at a RELEASE record still releasing
   // The record's start offset is the durable tail before it, because records
   // are contiguous. A checkpoint must not pass the record before its PPAs
-  // have left the release port, or a power cut would lose them, so the job
-  // stays queued until the arbiter no longer holds any of its releases.
-  assign jw_rel_hold = job_valid;
-  assign jw_rel_hold_seq = job_seq;
-  assign jw_rel_hold_off = job_start;
+  // have been taken at the release port, or a power cut would lose them. A
+  // finished job whose last releases still wait in the release arbiter's
+  // output stage keeps holding from these registers, so its completion and
+  // slot free do not wait for the port. The oldest such record is kept, and
+  // the hold ends once the arbiter holds none of this unit's releases.
+  reg linger_q;
+  reg [BZA_SEQ_W-1:0] linger_seq_q;
+  reg [BZA_RING_OFF_W-1:0] linger_off_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      linger_q <= 1'b0;
+      linger_seq_q <= {BZA_SEQ_W{1'b0}};
+      linger_off_q <= {BZA_RING_OFF_W{1'b0}};
+    end else if (linger_q) begin
+      linger_q <= ra_jw_rel_held;
+    end else if (job_pop && ra_jw_rel_held) begin
+      linger_q <= 1'b1;
+      linger_seq_q <= job_seq;
+      linger_off_q <= job_start;
+    end
+  end
+
+  assign jw_rel_hold = linger_q || job_valid;
+  assign jw_rel_hold_seq = linger_q ? linger_seq_q : job_seq;
+  assign jw_rel_hold_off = linger_q ? linger_off_q : job_start;
 
   // Merge completions
   wire commit_cpl_push = durable_commit_q && !pw_freeze;
@@ -690,7 +711,6 @@ module bza_journal_wr (
       .new_state(sm_jw_new_rd_state),
       .jw_rel_valid(jw_rel_valid),
       .ra_jw_rel_ready(ra_jw_rel_ready),
-      .ra_jw_rel_held(ra_jw_rel_held),
       .jw_rel_ppa(jw_rel_ppa),
       .jw_rel_reason(jw_rel_reason),
       .jw_rel_seq(jw_rel_seq),

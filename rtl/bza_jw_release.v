@@ -26,7 +26,6 @@ module bza_jw_release (
     new_state,
     jw_rel_valid,
     ra_jw_rel_ready,
-    ra_jw_rel_held,
     jw_rel_ppa,
     jw_rel_reason,
     jw_rel_seq,
@@ -73,7 +72,6 @@ module bza_jw_release (
   input wire [STATE_BITS-1:0] new_state;
   output wire jw_rel_valid;
   input wire ra_jw_rel_ready;
-  input wire ra_jw_rel_held;
   output wire [BZA_PPA_W-1:0] jw_rel_ppa;
   output wire [2:0] jw_rel_reason;
   output wire [BZA_SEQ_W-1:0] jw_rel_seq;
@@ -162,14 +160,11 @@ module bza_jw_release (
   assign new_rd_row = group_row;
 
   // Free the rows and the slot
-  // The job finishes only once the port has taken its last release, because
-  // the job is what holds the applied pointer at its record.
   wire groups_last = ((groups_left_q & ~({{(BZA_GROUPS - 1) {1'b0}}, 1'b1} << group_q))
       == {BZA_GROUPS{1'b0}});
   assign jw_row_free_valid = (state_q == REL_ROW_FREE) && !pw_freeze;
   assign jw_row_free_row   = group_row;
-  wire finish = (state_q == REL_DONE) && (!has_slot_q || cpl_push_ok)
-      && (!ra_jw_rel_held || pw_freeze);
+  wire finish = (state_q == REL_DONE) && (!has_slot_q || cpl_push_ok);
   assign jw_slot_free_valid = finish && has_slot_q && !pw_freeze;
   assign jw_slot_free_slot = slot_q;
   assign cpl_push = finish && has_slot_q && !pw_freeze;

@@ -297,9 +297,11 @@ module bza_journal_wr_chk (
   else $error("record made durable after a write error");
 
   // Hold the pointer until the port takes every release
+  // An older record whose last releases still wait at the port may hold it
+  // while the next job offers its own.
   release_offer_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      jw_rel_valid && !pw_freeze |-> jw_rel_hold && (jw_rel_hold_seq == jw_rel_seq))
+      jw_rel_valid && !pw_freeze |-> jw_rel_hold && (jw_rel_hold_seq <= jw_rel_seq))
   else $error("release offered for a record the pointer does not wait at");
 
   release_output_held :
