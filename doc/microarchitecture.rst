@@ -338,20 +338,35 @@ The stop point becomes the applied pointer, so a replay that stops without a
 fatal error or a power failure sets ``rp_done`` and pulses ``rp_init_valid``
 only after the port has taken every release of the walk.
 
-The walk stops with reason 6 at the first error beat that it uses, and after
-a table read or table write whose response was an error. A ring beat can also
-be dropped with its response, by the rewind of a RELEASE record, by a slot
-marked stale, or because it was read ahead past the stop. The engine therefore
-keeps every ring read error of the run in ``ring_fault``, whether the beat is
-used or not. After the walk stops, the engine holds the stop (``stop_held``)
-until every ring read has returned, and only then reports it on
-``rp_stop_valid``. A held ring error turns the report into reason 6 and sets
-``rp_fatal``, so the zeroing, which waits for the report, never starts. Such
-a walk still ends where it would have ended without the error. The first
-error beat of a table read also pulses ``rp_err_axi``, which the CSR block
-logs as AXI_READ_ERROR with host tag 0, beside the apply engine's
-``ap_err_axi``. An error response on a zeroing write sets ``rp_fatal`` and
-ends the zeroing, and the reported reason stays.
+The walk stops with reason 6 after a table read or table write whose
+response was an error, and as soon as it sees an error response on any ring
+read. A ring beat can be dropped with its response, by the rewind of a
+RELEASE record, by a slot marked stale, or because it was read ahead past the
+stop, so the walk takes the error from the response, not from the beat. It
+keeps every ring read error of the run in ``ring_fault``. The response reaches
+the walk two cycles before its beat could leave the fetch buffer, so the walk
+never uses a beat with an error.
+
+A ring read error sets ``wk_stop_fatal`` and reason 6 in the next cycle, in
+every walk state, and the engine follows with ``rp_fatal`` one cycle later.
+FATAL therefore rises two cycles after the error response, even while the
+walk finishes a table transaction or the fetch drains. The walk stops at the
+record it is on as soon as no transaction of its own is open, in the same
+states as for a power failure. In a table read it waits for the last beat and
+stops without writing, and in a table write it waits for the response and
+stops before the releases. It never reaches the next record, so no record is
+applied once the error has been seen. The record at the stop point has at
+most its table write and part of its releases done, and the next replay
+applies it again.
+
+After the walk stops, the engine holds the stop (``stop_held``) until every
+ring read has returned, and only then reports it on ``rp_stop_valid``. An
+error on a read still open at the stop makes the held stop fatal with reason
+6, so the zeroing, which waits for the report, never starts. The first error
+beat of a table read also pulses ``rp_err_axi``, which the CSR block logs as
+AXI_READ_ERROR with host tag 0, beside the apply engine's ``ap_err_axi``. An
+error response on a zeroing write sets ``rp_fatal`` and ends the zeroing, and
+the reported reason stays.
 
 L2P reader
 ~~~~~~~~~~

@@ -58,7 +58,6 @@ module bza_replay (
   localparam integer BURST_W = BEAT_W + 1;
   localparam [BURST_W-1:0] BURST_MAX = 5'd16;
   localparam [3:0] ZERO_OUTSTANDING = 4'd8;
-  localparam [3:0] STOP_AXI = 4'd6;
   localparam [3:0] STOP_POWER = 4'd7;
 
   // Ring reads use tags 0 to 3 and table reads tag 8
@@ -121,7 +120,6 @@ module bza_replay (
 
   reg [1:0] state;
   reg run_fatal;
-  reg ring_fault;
   reg stop_held;
   wire start = cr_replay_start && (state == T_IDLE);
   wire zero_phase = (state == T_FINISH);
@@ -138,7 +136,6 @@ module bza_replay (
   wire fe_s_valid;
   wire wk_s_ready;
   wire [BZA_AXI_DATA_W-1:0] fe_s_data;
-  wire fe_s_err;
   wire fe_idle;
   wire wk_ar_req;
   wire wk_ar_take;
@@ -162,26 +159,11 @@ module bza_replay (
   wire table_beat = (ax_rp_r_rtag == RTAG_TABLE);
   wire wk_r_valid = ax_rp_r_valid && table_beat;
   wire fe_r_valid = ax_rp_r_valid && !table_beat;
+  wire fe_r_err = fe_r_valid && (ax_rp_r_resp != BZA_AXI_OKAY);
 
   // Route write responses by phase
   wire wk_b_valid = ax_rp_b_valid && !zero_phase;
   wire zero_b = ax_rp_b_valid && zero_phase;
-
-  // Keep every ring read error, used or not
-  // A restart or a stale slot drops beats with their response, and beats
-  // read ahead past the stop are never used, so the walk alone would miss
-  // their errors.
-  wire ring_error = fe_r_valid && (ax_rp_r_resp != BZA_AXI_OKAY);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ring_fault <= 1'b0;
-    end else if (start) begin
-      ring_fault <= 1'b0;
-    end else if (ring_error) begin
-      ring_fault <= 1'b1;
-    end
-  end
 
   bza_rp_fetch u_fetch (
       .clk(clk),
@@ -199,12 +181,10 @@ module bza_replay (
       .fe_r_valid(fe_r_valid),
       .fe_r_slot(ax_rp_r_rtag[SLOT_W-1:0]),
       .ax_rp_r_data(ax_rp_r_data),
-      .ax_rp_r_resp(ax_rp_r_resp),
       .ax_rp_r_last(ax_rp_r_last),
       .fe_s_valid(fe_s_valid),
       .wk_s_ready(wk_s_ready),
       .fe_s_data(fe_s_data),
-      .fe_s_err(fe_s_err),
       .fe_idle(fe_idle)
   );
 
@@ -222,7 +202,7 @@ module bza_replay (
       .fe_s_valid(fe_s_valid),
       .wk_s_ready(wk_s_ready),
       .fe_s_data(fe_s_data),
-      .fe_s_err(fe_s_err),
+      .fe_r_err(fe_r_err),
       .wk_ar_req(wk_ar_req),
       .wk_ar_addr(wk_ar_addr),
       .wk_ar_len(wk_ar_len),
@@ -421,6 +401,13 @@ module bza_replay (
         rp_fatal  <= 1'b1;
       end
 
+      // Follow the walk's fatal flag
+      // A ring read error raises it before the walk has stopped.
+      if ((state != T_IDLE) && wk_stop_fatal) begin
+        run_fatal <= 1'b1;
+        rp_fatal  <= 1'b1;
+      end
+
       case (state)
         T_IDLE: begin
           if (start) begin
@@ -437,27 +424,20 @@ module bza_replay (
           if (wk_stop) begin
             state <= T_FINISH;
             stop_held <= 1'b1;
-            if (wk_stop_fatal) begin
-              run_fatal <= 1'b1;
-              rp_fatal  <= 1'b1;
-            end
           end
         end
 
         // Report the stop point once every ring read has returned
-        // A late error response still turns the stop into a fatal one, so the
-        // reason is settled, and the zeroing starts, only after the drain.
+        // An error on a read still open at the stop makes the walk's stop
+        // fatal, so the reason is settled, and the zeroing starts, only after
+        // the drain.
         T_FINISH: begin
           if (stop_held && fe_idle) begin
             stop_held <= 1'b0;
             rp_stop_valid <= 1'b1;
-            rp_stop_reason <= ring_fault ? STOP_AXI : wk_stop_reason;
+            rp_stop_reason <= wk_stop_reason;
             rp_stop_off <= wk_rec_off;
             rp_stop_seq <= wk_exp_seq;
-            if (ring_fault) begin
-              run_fatal <= 1'b1;
-              rp_fatal  <= 1'b1;
-            end
           end
 
           // Zero the stale ring and drain every transaction

@@ -16,12 +16,10 @@ module bza_rp_fetch (
     fe_r_valid,
     fe_r_slot,
     ax_rp_r_data,
-    ax_rp_r_resp,
     ax_rp_r_last,
     fe_s_valid,
     wk_s_ready,
     fe_s_data,
-    fe_s_err,
     fe_idle
 );
 
@@ -54,12 +52,10 @@ module bza_rp_fetch (
   input wire fe_r_valid;
   input wire [SLOT_W-1:0] fe_r_slot;
   input wire [BZA_AXI_DATA_W-1:0] ax_rp_r_data;
-  input wire [1:0] ax_rp_r_resp;
   input wire ax_rp_r_last;
   output wire fe_s_valid;
   input wire wk_s_ready;
   output wire [BZA_AXI_DATA_W-1:0] fe_s_data;
-  output wire fe_s_err;
   output wire fe_idle;
 
   integer i;
@@ -78,10 +74,8 @@ module bza_rp_fetch (
 
   // Buffer beat flags
   reg [BUF_BEATS-1:0] beat_valid;
-  reg [BUF_BEATS-1:0] beat_err;
   reg [BUF_W-1:0] rd_ptr;
   reg out_valid;
-  reg out_err;
 
   // Pick a free slot
   reg [SLOT_W-1:0] free_slot;
@@ -138,7 +132,6 @@ module bza_rp_fetch (
   );
 
   assign fe_s_valid = out_valid;
-  assign fe_s_err = out_err;
   assign fe_idle = (slot_busy == {SLOTS{1'b0}});
 
   // Issue bookkeeping
@@ -203,10 +196,8 @@ module bza_rp_fetch (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_valid <= {BUF_BEATS{1'b0}};
-      beat_err   <= {BUF_BEATS{1'b0}};
       rd_ptr     <= {BUF_W{1'b0}};
       out_valid  <= 1'b0;
-      out_err    <= 1'b0;
     end else if (wk_fe_start) begin
       beat_valid <= {BUF_BEATS{1'b0}};
       rd_ptr     <= {BUF_W{1'b0}};
@@ -214,12 +205,10 @@ module bza_rp_fetch (
     end else begin
       if (r_keep) begin
         beat_valid[r_index] <= 1'b1;
-        beat_err[r_index]   <= (ax_rp_r_resp != BZA_AXI_OKAY);
       end
       if (rd_issue) begin
         beat_valid[rd_ptr] <= 1'b0;
         rd_ptr <= rd_ptr + 1'b1;
-        out_err <= beat_err[rd_ptr];
         out_valid <= 1'b1;
       end else if (wk_s_ready) begin
         out_valid <= 1'b0;

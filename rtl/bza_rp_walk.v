@@ -14,7 +14,7 @@ module bza_rp_walk (
     fe_s_valid,
     wk_s_ready,
     fe_s_data,
-    fe_s_err,
+    fe_r_err,
     wk_ar_req,
     wk_ar_addr,
     wk_ar_len,
@@ -106,7 +106,7 @@ module bza_rp_walk (
   input wire fe_s_valid;
   output wire wk_s_ready;
   input wire [BZA_AXI_DATA_W-1:0] fe_s_data;
-  input wire fe_s_err;
+  input wire fe_r_err;
   output wire wk_ar_req;
   output wire [BZA_AXI_ADDR_W-1:0] wk_ar_addr;
   output wire [BZA_AXI_LEN_W-1:0] wk_ar_len;
@@ -223,23 +223,40 @@ module bza_rp_walk (
   // Stream consume
   wire head_take = (state == S_HEAD) && (room != {BUDGET_W{1'b0}}) && fe_s_valid;
   wire body_take = (state == S_BODY) && fe_s_valid;
-  wire body_payload = body_take && !fe_s_err && (beat_index != pay_beats);
+  wire body_payload = body_take && (beat_index != pay_beats);
   assign wk_s_ready = ((state == S_HEAD) && (room != {BUDGET_W{1'b0}})) || (state == S_BODY) ||
       (state == S_PAY_BEAT) || (state == S_PAY_SKIP);
 
-  // Power fail may stop the walk where no AXI transaction is open
-  reg pw_safe;
+  // A power failure or a ring error may stop the walk where no AXI transaction is open
+  reg stop_safe;
   always @(*) begin
     case (state)
       S_HEAD, S_CHECK, S_VERDICT, S_BODY, S_CRC, S_L2P_AR, S_DECIDE, S_REL_LOAD, S_REL_PREP,
           S_LANES, S_REWIND, S_PAY_BEAT, S_PAY_SKIP:
-      pw_safe = 1'b1;
-      default: pw_safe = 1'b0;
+      stop_safe = 1'b1;
+      default: stop_safe = 1'b0;
     endcase
   end
 
+  // Keep every ring read error of the run
+  // A rewind or a stale slot drops a beat with its response, and beats read
+  // ahead past the stop are never used, so the error is taken from the
+  // response and not from the beat.
+  reg  ring_fault;
+  wire ring_seen = !rp_start && (ring_fault || fe_r_err);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_fault <= 1'b0;
+    end else if (rp_start) begin
+      ring_fault <= 1'b0;
+    end else if (fe_r_err) begin
+      ring_fault <= 1'b1;
+    end
+  end
+
   // CRC over every beat before the last
-  wire crc_in_valid = (head_take && !fe_s_err) || body_payload;
+  wire crc_in_valid = head_take || body_payload;
   wire crc_in_last = (state == S_HEAD) ? (fe_s_data[BZA_HDR_LEN_LSB+:BZA_REC_LEN_W] == BARE_LEN) :
       (beat_index == pay_beats - 1'b1);
   wire crc_valid;
@@ -321,7 +338,7 @@ module bza_rp_walk (
   wire rel_free = !rp_rel_valid || ra_rp_rel_ready;
 
   // Requests to the memory port
-  assign wk_ar_req   = (state == S_L2P_AR) && !pw_taken;
+  assign wk_ar_req   = (state == S_L2P_AR) && !pw_taken && !ring_seen;
   assign wk_ar_addr  = l2p_addr;
   assign wk_ar_len   = {{(BZA_AXI_LEN_W - BZA_GROUP_W) {1'b0}}, is_commit ? groups_m1 : 3'd0};
   assign wk_aw_valid = (state == S_AW);
@@ -429,10 +446,11 @@ module bza_rp_walk (
       case (state)
         S_IDLE: begin
           if (rp_start) begin
-            state   <= S_HEAD;
+            state <= S_HEAD;
             exp_seq <= cr_head_seq;
             rec_off <= cr_head_off;
-            room    <= RING_BEATS;
+            room <= RING_BEATS;
+            wk_stop_fatal <= 1'b0;
           end
         end
 
@@ -444,20 +462,13 @@ module bza_rp_walk (
             wk_stop_reason <= STOP_LENGTH;
             wk_stop_fatal <= 1'b0;
           end else if (fe_s_valid) begin
-            if (fe_s_err) begin
-              state <= S_IDLE;
-              wk_stop <= 1'b1;
-              wk_stop_reason <= STOP_AXI;
-              wk_stop_fatal <= 1'b1;
-            end else begin
-              state <= S_CHECK;
-              hdr_magic <= fe_s_data[BZA_HDR_MAGIC_LSB+:8];
-              hdr_type <= fe_s_data[BZA_HDR_TYPE_LSB+:2];
-              hdr_len <= fe_s_data[BZA_HDR_LEN_LSB+:BZA_REC_LEN_W];
-              hdr_count <= fe_s_data[BZA_HDR_COUNT_LSB+:BZA_COUNT_W];
-              hdr_aux <= fe_s_data[BZA_HDR_LPN_LSB+:BZA_LPN_W];
-              hdr_seq <= fe_s_data[BZA_HDR_SEQ_LSB+:BZA_SEQ_W];
-            end
+            state <= S_CHECK;
+            hdr_magic <= fe_s_data[BZA_HDR_MAGIC_LSB+:8];
+            hdr_type <= fe_s_data[BZA_HDR_TYPE_LSB+:2];
+            hdr_len <= fe_s_data[BZA_HDR_LEN_LSB+:BZA_REC_LEN_W];
+            hdr_count <= fe_s_data[BZA_HDR_COUNT_LSB+:BZA_COUNT_W];
+            hdr_aux <= fe_s_data[BZA_HDR_LPN_LSB+:BZA_LPN_W];
+            hdr_seq <= fe_s_data[BZA_HDR_SEQ_LSB+:BZA_SEQ_W];
           end
         end
 
@@ -487,12 +498,7 @@ module bza_rp_walk (
         // Take the payload and the CRC beat
         S_BODY: begin
           if (fe_s_valid) begin
-            if (fe_s_err) begin
-              state <= S_IDLE;
-              wk_stop <= 1'b1;
-              wk_stop_reason <= STOP_AXI;
-              wk_stop_fatal <= 1'b1;
-            end else if (beat_index != pay_beats) begin
+            if (beat_index != pay_beats) begin
               beat_index <= beat_index + 1'b1;
             end else begin
               state <= S_CRC;
@@ -631,12 +637,7 @@ module bza_rp_walk (
         // Second pass over a RELEASE payload
         S_PAY_BEAT, S_PAY_SKIP: begin
           if (fe_s_valid) begin
-            if (fe_s_err) begin
-              state <= S_IDLE;
-              wk_stop <= 1'b1;
-              wk_stop_reason <= STOP_AXI;
-              wk_stop_fatal <= 1'b1;
-            end else if (state == S_PAY_SKIP) begin
+            if (state == S_PAY_SKIP) begin
               state <= S_NEXT;
             end else begin
               state <= S_LANES;
@@ -657,7 +658,23 @@ module bza_rp_walk (
         default: state <= S_IDLE;
       endcase
 
-      if (pw_taken && pw_safe) begin
+      // Stop at a ring read error where no transaction is open
+      // Elsewhere, and after the stop, only the reason and the fatal flag are
+      // set at once, so FATAL never waits for a table transaction or for the
+      // drain.
+      if (ring_seen && stop_safe) begin
+        state <= S_IDLE;
+        wk_stop <= 1'b1;
+        wk_stop_reason <= STOP_AXI;
+        wk_stop_fatal <= 1'b1;
+      end else if (ring_seen) begin
+        wk_stop_reason <= STOP_AXI;
+        wk_stop_fatal  <= 1'b1;
+      end
+
+      // Stop at a power failure where no transaction is open
+
+      if (pw_taken && stop_safe) begin
         state <= S_IDLE;
         wk_stop <= 1'b1;
         wk_stop_reason <= STOP_POWER;

@@ -199,6 +199,7 @@ module bza_replay_chk (
   // with reason 6. Responses end before the stop is reported.
   wire  read_error = ax_rp_r_valid && ax_rp_r_resp != 2'b00;
   wire  table_read_error = read_error && ax_rp_r_rtag == RTAG_TABLE;
+  wire  ring_read_error = read_error && ax_rp_r_rtag != RTAG_TABLE;
   wire  walk_write_error = ax_rp_b_valid && !zero_phase && ax_rp_b_resp != 2'b00;
   wire  zero_write_error = ax_rp_b_valid && zero_phase && ax_rp_b_resp != 2'b00;
 
@@ -231,6 +232,18 @@ module bza_replay_chk (
   assert property (rp_stop_valid && error_seen |-> rp_stop_reason == STOP_AXI && rp_fatal);
   a_error_no_zero :
   assert property (rp_aw_valid && zero_phase |-> !error_seen);
+
+  // Apply nothing more once an error response has come
+  // The record at the stop point may finish a table write that was already
+  // issued, but no record is counted and no table write starts.
+  a_error_no_apply :
+  assert property (error_seen |-> !rp_cnt_replayed);
+  a_error_no_table_write :
+  assert property ($rose(rp_aw_valid && !zero_phase) |-> !error_seen);
+
+  // Raise FATAL two cycles after a ring read error
+  a_ring_error_fatal :
+  assert property (ring_read_error |-> ##2 rp_fatal);
   a_no_read_after_stop :
   assert property (stop_reported |-> !ax_rp_r_valid);
   a_stop_before_end :

@@ -493,6 +493,10 @@ class Bench {
   void Compare(const RunResult& got, const ModelResult& want, const Memory& before,
                const std::vector<uint32_t>& lpns);
 
+  // Check a replay that a ring read error stopped, against the walk without it
+  void CompareRingError(const RunResult& got, const ModelResult& clean, size_t failed_record,
+                        uint64_t head_seq, const Memory& before, const std::vector<uint32_t>& lpns);
+
  private:
   bool Chance(int percent) { return static_cast<int>(rng_() % 100) < percent; }
   unsigned Draw(unsigned n) { return static_cast<unsigned>(rng_() % n); }
@@ -543,6 +547,7 @@ class Bench {
   bool stalling_ = false;
   bool stall_done_ = false;
   int quiet_cycles_ = 0;
+  int fatal_due_ = 0;  // cycles left for FATAL after a ring read error
   bool power_fail_ = false;
   bool ar_valid_before_power_ = false;
   bool aw_valid_before_power_ = false;
@@ -578,6 +583,7 @@ void Bench::DropTraffic() {
   last_b_due_ = 0;
   ar_was_valid_ = aw_was_valid_ = rel_was_valid_ = false;
   rel_stage_ = 0;
+  fatal_due_ = 0;
 }
 
 void Bench::Cycle(RunResult& result, bool power_fail) {
@@ -634,6 +640,9 @@ void Bench::Cycle(RunResult& result, bool power_fail) {
     const bool first_read_fails = mem.read_errors_once.erase(addr) != 0;
     d.ax_rp_r_resp = (mem.read_errors.count(addr) || first_read_fails) ? 2 : 0;
     d.ax_rp_r_rtag = burst.tag;
+    // FATAL must follow an error response on the ring within two cycles
+    const bool ring = burst.addr >= kJnlBase && burst.addr < kJnlBase + 16ull * kRingBeats;
+    if (ring && d.ax_rp_r_resp != 0 && fatal_due_ == 0) fatal_due_ = 2;
     ++burst.sent;
     d.ax_rp_r_last = burst.sent == burst.beats;
     if (burst.sent == burst.beats) {
@@ -757,6 +766,9 @@ void Bench::Cycle(RunResult& result, bool power_fail) {
   d.clk = 1;
   d.eval();
   ++cycle_;
+
+  if (fatal_due_ > 0 && --fatal_due_ == 0 && !d.rp_fatal)
+    Fail("FATAL not set two cycles after a ring read error response");
 
   // Status pulses
   if (d.rp_init_valid && (d.rp_rel_valid || rel_stage_ > 0))
@@ -893,6 +905,77 @@ void Bench::Compare(const RunResult& got, const ModelResult& want, const Memory&
   }
 }
 
+// The walk stops at the record it is on when the error response comes, which
+// may lie before the record that holds the failed beat. Every record before
+// the stop point is applied in full, the record at the stop point at most up
+// to its table write and part of its releases, and nothing from the failed
+// record on. Nothing is zeroed.
+void Bench::CompareRingError(const RunResult& got, const ModelResult& clean, size_t failed_record,
+                             uint64_t head_seq, const Memory& before,
+                             const std::vector<uint32_t>& lpns) {
+  char text[256];
+  if (!got.finished) return;
+  if (!got.done || got.quiesced) Fail("done not set, or quiesced without a power fail");
+  if (got.reason != kStopAxi || !got.fatal) {
+    std::snprintf(text, sizeof text, "stop reason %d fatal %d, expected %d and fatal", got.reason,
+                  got.fatal ? 1 : 0, kStopAxi);
+    Fail(text);
+  }
+  if (got.err_pulses != 1) Fail("stop not logged exactly once");
+  if (got.table_error_pulses != 0) Fail("table read error flagged for a ring read");
+  if (got.init_pulses != 0) Fail("init pulse after a fatal stop");
+
+  // Stop point at a record boundary no later than the failed record
+  const uint64_t index = got.stop_seq - head_seq;
+  if (got.stop_seq < head_seq || index > failed_record) {
+    std::snprintf(text, sizeof text, "stop seq %llu past the failed record, seq %llu",
+                  static_cast<unsigned long long>(got.stop_seq),
+                  static_cast<unsigned long long>(head_seq + failed_record));
+    Fail(text);
+    return;
+  }
+  const uint32_t expect_off =
+      index < clean.record_offsets.size() ? clean.record_offsets[index] : clean.stop_off;
+  if (got.stop_off != expect_off) Fail("stop offset does not match its sequence");
+  if (got.replayed != static_cast<int>(index)) {
+    std::snprintf(text, sizeof text, "%d records replayed, stop point after %llu", got.replayed,
+                  static_cast<unsigned long long>(index));
+    Fail(text);
+  }
+
+  // Releases of the records before the stop point, then part of its own
+  const size_t done = index > 0 ? clean.release_marks[index - 1] : 0;
+  const size_t most = index < failed_record ? clean.release_marks[index] : done;
+  if (got.releases.size() < done || got.releases.size() > most) {
+    std::snprintf(text, sizeof text, "%zu releases, expected %zu to %zu", got.releases.size(), done,
+                  most);
+    Fail(text);
+  }
+  for (size_t i = 0; i < std::min(got.releases.size(), clean.releases.size()); ++i) {
+    if (!(got.releases[i] == clean.releases[i])) {
+      Fail("releases are not a prefix of the model's");
+      break;
+    }
+  }
+
+  // Table before the stop record, or after it when it was applied
+  bool match_before = true;
+  bool match_after = index < failed_record;
+  for (uint32_t lpn : lpns) {
+    match_before &= mem.Entry(lpn) == clean.tables[index].at(lpn);
+    if (match_after) match_after &= mem.Entry(lpn) == clean.tables[index + 1].at(lpn);
+  }
+  if (!match_before && !match_after) Fail("table is not a record boundary state");
+
+  for (uint32_t off = 0; off < kRingBeats; ++off) {
+    if (mem.Ring(off) != before.Ring(off)) {
+      std::snprintf(text, sizeof text, "ring beat %u changed after a fatal stop", off);
+      Fail(text);
+      break;
+    }
+  }
+}
+
 // Scenario plumbing
 struct Scenario {
   std::string name;
@@ -960,6 +1043,7 @@ int RunCase(const std::string& name, uint32_t seed, int argc, char** argv) {
   };
 
   Options run_opt = opt;
+  uint32_t failed_beat = kRingBeats;
   if (name == "basic" || name == "wrap" || name == "seq_carry" || name == "random" ||
       name == "release_stall") {
     build(records);
@@ -1013,8 +1097,8 @@ int RunCase(const std::string& name, uint32_t seed, int argc, char** argv) {
     mem.SetRing(ring.off, Encoder::ReleaseRecord({}, rolled, {}, true, ring.seq)[0]);
   } else if (name == "ring_read_error") {
     build(records);
-    const uint32_t victim = starts[rng() % starts.size()];
-    mem.read_errors.insert(Memory::RingAddr(victim + rng() % 2));
+    failed_beat = (starts[rng() % starts.size()] + rng() % 2) % kRingBeats;
+    mem.read_errors.insert(Memory::RingAddr(failed_beat));
   } else if (name == "ring_dropped_error") {
     // A RELEASE record at an aligned head, then an error on the first read of
     // a later beat of the first burst. The rewind for the record's second pass
@@ -1027,8 +1111,8 @@ int RunCase(const std::string& name, uint32_t seed, int argc, char** argv) {
     ring.Put(release);
     build(records);
     mem.SetRing(end_off, Beat{});
-    const uint32_t victim = head_off + release.size() + ring.Draw(16 - release.size());
-    mem.read_errors_once.insert(Memory::RingAddr(victim));
+    failed_beat = (head_off + release.size() + ring.Draw(16 - release.size())) % kRingBeats;
+    mem.read_errors_once.insert(Memory::RingAddr(failed_beat));
   } else if (name == "table_read_error" || name == "table_write_error") {
     build(records);
     const uint32_t lpn = ring.touched.empty() ? ring.lpns[0] : ring.touched[rng() % ring.touched.size()];
@@ -1054,12 +1138,19 @@ int RunCase(const std::string& name, uint32_t seed, int argc, char** argv) {
   const Memory before = mem;
   ModelResult want = ModelReplay(before, head_off, head_seq, ring.lpns, false);
   if (name == "release_stall") bench.StallAfter(want.releases.size());
-  // An error on a read whose beat the walk never uses still ends the replay
-  // as a fatal stop, at the stop point the walk reaches, with nothing zeroed
-  if (!before.read_errors_once.empty()) {
-    want.reason = kStopAxi;
-    want.fatal = true;
-    want.zero_beats = 0;
+
+  // Walk the ring without its failed beat, and find the record that holds it
+  ModelResult clean;
+  size_t failed_record = 0;
+  if (failed_beat < kRingBeats) {
+    Memory healed = before;
+    healed.read_errors.clear();
+    healed.read_errors_once.clear();
+    clean = ModelReplay(healed, head_off, head_seq, ring.lpns, true);
+    const uint32_t distance = (failed_beat + kRingBeats - head_off) % kRingBeats;
+    while (failed_record + 1 < clean.record_offsets.size() &&
+           (clean.record_offsets[failed_record + 1] + kRingBeats - head_off) % kRingBeats <= distance)
+      ++failed_record;
   }
 
   bench.Reset(3 + static_cast<int>(rng() % 4));
@@ -1178,7 +1269,12 @@ int RunCase(const std::string& name, uint32_t seed, int argc, char** argv) {
   } else {
     RunResult got = bench.Run(head_off, head_seq, run_opt);
     PrintResult(name.c_str(), got, want);
-    bench.Compare(got, want, before, ring.lpns);
+    if (failed_beat < kRingBeats) {
+      std::printf("  failed beat %u in record %zu\n", failed_beat, failed_record);
+      bench.CompareRingError(got, clean, failed_record, head_seq, before, ring.lpns);
+    } else {
+      bench.Compare(got, want, before, ring.lpns);
+    }
     if (name == "full_lap" && (want.reason != kStopLength || want.zero_beats != 0))
       bench.Fail("full lap case not built as intended");
     if (name == "past_head" && want.reason != kStopLength)
