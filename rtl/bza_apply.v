@@ -84,9 +84,11 @@ module bza_apply (
     cr_l2p_base,
     cr_apply_pause,
     pw_freeze,
+    cr_fatal,
     ap_paused,
     ap_idle,
     ap_fatal,
+    ap_stopped,
     ap_err_axi,
     ap_cnt_fwd,
     ap_cnt_reread,
@@ -177,9 +179,11 @@ module bza_apply (
   input wire [BZA_AXI_ADDR_W-1:0] cr_l2p_base;
   input wire cr_apply_pause;
   input wire pw_freeze;
+  input wire cr_fatal;
   output wire ap_paused;
   output wire ap_idle;
   output wire ap_fatal;
+  output wire ap_stopped;
   output reg ap_err_axi;
   output wire ap_cnt_fwd;
   output wire ap_cnt_reread;
@@ -279,10 +283,11 @@ module bza_apply (
   wire read_error;
   wire write_error;
   wire fatal = read_error || write_error;
+  wire halt = fatal || cr_fatal;
 
   // A taken power failure overrides APPLY_PAUSE.
   wire pause = cr_apply_pause && !pw_freeze;
-  wire lock_eligible = queue_valid && !pause && !lock_wait && !fatal
+  wire lock_eligible = queue_valid && !pause && !lock_wait && !halt
       && (grant_count < GRANT_DEPTH[GRANT_CNT_W-1:0])
       && (inflight < BZA_WINDOWS[INFLIGHT_W-1:0]);
   wire lock_response = rl_ap_rsp_valid && lock_wait;
@@ -438,6 +443,31 @@ module bza_apply (
     grant_stale
   } = grant_data;
 
+  // Hold back new bursts after a fatal error
+  // An AW or AR that the memory port has not taken stays inside, while the W
+  // beats of a burst already taken still leave. A re-read is open from its
+  // AR to its last beat, including the cycles it waits in the port.
+  wire issue_aw_valid;
+  wire issue_aw_ready = ax_ap_aw_ready && !halt;
+  wire issue_ar_valid;
+  wire issue_ar_ready = ax_ap_ar_ready && !halt;
+  reg reread_open;
+
+  assign ap_aw_valid = issue_aw_valid && !halt;
+  assign ap_ar_valid = issue_ar_valid && !halt;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reread_open <= 1'b0;
+    end else if (ap_ar_valid && ax_ap_ar_ready) begin
+      reread_open <= 1'b1;
+    end else if (ax_ap_r_valid && ax_ap_r_last) begin
+      reread_open <= 1'b0;
+    end
+  end
+
+  assign ap_stopped = halt && !reread_open;
+
   // Issue path
   wire hs_match_valid;
   wire [BZA_CHUNK_W-1:0] hs_match_chunk;
@@ -489,7 +519,7 @@ module bza_apply (
       .gt_gc_src(grant_gc_src),
       .gt_gc_dst(grant_gc_dst),
       .gt_gc_tag(grant_gc_tag),
-      .is_stop(fatal),
+      .is_stop(halt),
       .is_freeze(pw_freeze),
       .is_read_error(read_error),
       .ap_sm_rows_rd_valid(ap_sm_rows_rd_valid),
@@ -531,8 +561,8 @@ module bza_apply (
       .is_cq_landed(push_landed),
       .is_cq_gc_ppa(push_gc_ppa),
       .is_cq_gc_tag(push_gc_tag),
-      .ap_aw_valid(ap_aw_valid),
-      .ax_ap_aw_ready(ax_ap_aw_ready),
+      .ap_aw_valid(issue_aw_valid),
+      .ax_ap_aw_ready(issue_aw_ready),
       .ap_aw_addr(ap_aw_addr),
       .ap_aw_len(ap_aw_len),
       .ap_w_valid(ap_w_valid),
@@ -540,8 +570,8 @@ module bza_apply (
       .ap_w_data(ap_w_data),
       .ap_w_strb(ap_w_strb),
       .ap_w_last(ap_w_last),
-      .ap_ar_valid(ap_ar_valid),
-      .ax_ap_ar_ready(ax_ap_ar_ready),
+      .ap_ar_valid(issue_ar_valid),
+      .ax_ap_ar_ready(issue_ar_ready),
       .ap_ar_addr(ap_ar_addr),
       .ap_ar_len(ap_ar_len),
       .ap_ar_rtag(ap_ar_rtag),

@@ -246,6 +246,7 @@ module bza_awc_top (
   wire ap_err_gc;
   wire [BZA_GC_TAG_W-1:0] ap_err_gc_tag;
   wire ap_fatal;
+  wire ap_stopped;
   wire [1:0] ap_gc_rsp_result;
   wire [BZA_GC_TAG_W-1:0] ap_gc_rsp_tag;
   wire ap_gc_rsp_valid;
@@ -411,6 +412,7 @@ module bza_awc_top (
   wire [BZA_RING_OFF_W-1:0] jw_durable_off;
   wire [BZA_SEQ_W-1:0] jw_durable_seq;
   wire jw_fatal;
+  wire jw_stopped;
   wire jw_idle;
   wire [3:0] jw_pt_retire_pop_cnt;
   wire jw_pt_retire_pop_valid;
@@ -476,6 +478,7 @@ module bza_awc_top (
   wire rd_err_axi;
   wire [BZA_HTAG_W-1:0] rd_err_tag;
   wire rd_fatal;
+  wire rd_stopped;
   wire rd_in_ready;
   wire rd_pf_ready;
   wire [BZA_CHUNK_W-1:0] rd_rl_chunk;
@@ -914,9 +917,11 @@ module bza_awc_top (
       .rp_stop_off(rp_stop_off),
       .rp_stop_seq(rp_stop_seq),
       .pw_freeze(pw_freeze),
+      .cr_fatal(cr_fatal),
       .jw_durable_seq(jw_durable_seq),
       .jw_durable_off(jw_durable_off),
       .jw_fatal(jw_fatal),
+      .jw_stopped(jw_stopped),
       .jw_idle(jw_idle),
       .jw_summary_done(jw_summary_done),
       .cs_summary_skip(cs_summary_skip),
@@ -1010,9 +1015,11 @@ module bza_awc_top (
       .cr_l2p_base(cr_l2p_base),
       .cr_apply_pause(cr_apply_pause),
       .pw_freeze(pw_freeze),
+      .cr_fatal(cr_fatal),
       .ap_paused(ap_paused),
       .ap_idle(ap_idle),
       .ap_fatal(ap_fatal),
+      .ap_stopped(ap_stopped),
       .ap_err_axi(ap_err_axi),
       .ap_cnt_fwd(ap_cnt_fwd),
       .ap_cnt_reread(ap_cnt_reread),
@@ -1073,8 +1080,10 @@ module bza_awc_top (
       .rd_cpl_last(rd_cpl_last),
       .cr_l2p_base(cr_l2p_base),
       .pw_freeze(pw_freeze),
+      .cr_fatal(cr_fatal),
       .rd_err_axi(rd_err_axi),
       .rd_fatal(rd_fatal),
+      .rd_stopped(rd_stopped),
       .rd_err_tag(rd_err_tag)
   );
 
@@ -1251,9 +1260,10 @@ module bza_awc_top (
       .cr_debounce(cr_debounce),
       .jw_summary_done(jw_summary_done),
       .jw_idle(jw_idle),
-      .jw_fatal(jw_fatal),
+      .jw_stopped(jw_stopped),
       .ap_idle(ap_idle),
-      .ap_fatal(ap_fatal),
+      .ap_stopped(ap_stopped),
+      .rd_stopped(rd_stopped),
       .rp_busy(rp_busy),
       .rp_quiesced(rp_quiesced),
       .ax_rd_outstanding(ax_rd_outstanding),

@@ -442,8 +442,8 @@ module bza_commit_seq (
   assign data_move = load_commit || load_rollback;
 
   wire offer_held = rec_valid_q && offered_q;
-  wire summary_due = pw_freeze && journal_open_q && !summary_loaded_q && !jw_fatal && freeze_settled
-      && jw_idle && !offer_held && gc_collected && retire_known;
+  wire summary_due = pw_freeze && journal_open_q && !summary_loaded_q && !jw_fatal && !cr_fatal
+      && freeze_settled && jw_idle && !offer_held && gc_collected && retire_known;
 
   // Size the record sections
   wire [2:0] retire_beats_now = retired_beats(retire_cnt_q);
@@ -616,7 +616,7 @@ module bza_commit_seq (
       : (!free_q[FREE_W-1] && (rec_len_wide <= free_q));
   wire counts_backlog = (rec_type_q != BZA_REC_RELEASE);
   wire backlog_ok = !counts_backlog || (backlog_q < BACKLOG_LIMIT);
-  wire eligible = !pw_freeze || rec_summary_q;
+  wire eligible = (!pw_freeze || rec_summary_q) && !cr_fatal;
 
   // Offer to the journal writer
   // The offer is held once made, so a freeze that arrives while the journal

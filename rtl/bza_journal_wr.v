@@ -81,9 +81,11 @@ module bza_journal_wr (
     rp_stop_off,
     rp_stop_seq,
     pw_freeze,
+    cr_fatal,
     jw_durable_seq,
     jw_durable_off,
     jw_fatal,
+    jw_stopped,
     jw_idle,
     jw_summary_done,
     cs_summary_skip,
@@ -178,9 +180,11 @@ module bza_journal_wr (
   input wire [BZA_RING_OFF_W-1:0] rp_stop_off;
   input wire [BZA_SEQ_W-1:0] rp_stop_seq;
   input wire pw_freeze;
+  input wire cr_fatal;
   output wire [BZA_SEQ_W-1:0] jw_durable_seq;
   output wire [BZA_RING_OFF_W-1:0] jw_durable_off;
   output wire jw_fatal;
+  output wire jw_stopped;
   output wire jw_idle;
   output wire jw_summary_done;
   input wire cs_summary_skip;
@@ -229,6 +233,7 @@ module bza_journal_wr (
 
   wire build_idle;
   wire recq_in_ready;
+  wire halt;
   wire [WQ_CNT_W-1:0] wq_count;
   wire [AWQ_CNT_W-1:0] awq_count;
   reg [CREDIT_W-1:0] release_open_q;
@@ -237,7 +242,7 @@ module bza_journal_wr (
   // Release records wait for a credit before the freeze. After it only the
   // held offer and the summary can arrive, and the credits no longer matter.
   wire credit_ok = (release_open_q < CREDIT_LIMIT) || pw_freeze;
-  assign jw_cs_ready = build_idle && recq_in_ready && credit_ok;
+  assign jw_cs_ready = build_idle && recq_in_ready && credit_ok && !halt;
   wire record_accept = cs_jw_valid && jw_cs_ready;
   wire accept_release = (cs_jw_type == BZA_REC_RELEASE);
   wire accept_summary = accept_release && (cs_jw_flags == BZA_FLAG_SUMMARY);
@@ -411,9 +416,11 @@ module bza_journal_wr (
   reg [BZA_AXI_ADDR_W-1:0] aw_addr_q;
   reg [LINE_W-1:0] aw_len_q;
 
+  // A burst not yet taken by the memory port is held back after a fatal
+  // error, so that quiesce_done can rise once the writes already issued end.
   wire [BZA_RING_OFF_W-1:0] awq_off = awq_out_data[AWQ_W-1-:BZA_RING_OFF_W];
-  wire aw_load = awq_out_valid && (!aw_valid_q || ax_jw_aw_ready);
-  wire aw_done = aw_valid_q && ax_jw_aw_ready;
+  wire aw_done = jw_aw_valid && ax_jw_aw_ready;
+  wire aw_load = awq_out_valid && (!aw_valid_q || aw_done) && !halt;
   assign awq_out_ready = aw_load;
 
   always @(posedge clk or negedge rst_n) begin
@@ -426,13 +433,13 @@ module bza_journal_wr (
         aw_valid_q <= 1'b1;
         aw_addr_q <= cr_jnl_base + {{(BZA_AXI_ADDR_W - BZA_RING_OFF_W - 4) {1'b0}}, awq_off, 4'b0000};
         aw_len_q <= awq_out_data[LINE_W-1:0];
-      end else if (ax_jw_aw_ready) begin
+      end else if (aw_done) begin
         aw_valid_q <= 1'b0;
       end
     end
   end
 
-  assign jw_aw_valid = aw_valid_q;
+  assign jw_aw_valid = aw_valid_q && !halt;
   assign jw_aw_addr  = aw_addr_q;
   assign jw_aw_len   = {{(BZA_AXI_LEN_W - LINE_W) {1'b0}}, aw_len_q};
 
@@ -528,7 +535,7 @@ module bza_journal_wr (
   wire [BURSTS_W-1:0] b_count_next = b_count_q + 1'b1;
   wire b_error = ax_jw_b_valid && (ax_jw_b_resp != BZA_AXI_OKAY);
   assign record_retire = ax_jw_b_valid && (b_count_next == head_bursts);
-  wire record_durable = record_retire && !b_error && !fatal_q;
+  wire record_durable = record_retire && !b_error && !halt;
   wire head_release = (head_type == BZA_REC_RELEASE) && !head_summary;
   wire job_push = record_durable && head_release && !pw_freeze;
 
@@ -545,6 +552,9 @@ module bza_journal_wr (
       end
     end
   end
+
+  // Stop at the first fatal error of any unit
+  assign halt = fatal_q || cr_fatal;
 
   // Durable record
   reg durable_q;
@@ -807,6 +817,7 @@ module bza_journal_wr (
   assign jw_durable_seq = durable_seq_q;
   assign jw_durable_off = durable_off_q;
   assign jw_fatal = fatal_q;
+  assign jw_stopped = halt && (w_bursts_q == {WQ_CNT_W{1'b0}});
 
   // Queue status that only the checker reads
   // The write, burst, job and record queues are sized by their counts and

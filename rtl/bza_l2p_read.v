@@ -49,8 +49,10 @@ module bza_l2p_read (
     rd_cpl_last,
     cr_l2p_base,
     pw_freeze,
+    cr_fatal,
     rd_err_axi,
     rd_fatal,
+    rd_stopped,
     rd_err_tag
 );
 
@@ -105,8 +107,10 @@ module bza_l2p_read (
   output wire rd_cpl_last;
   input wire [BZA_AXI_ADDR_W-1:0] cr_l2p_base;
   input wire pw_freeze;
+  input wire cr_fatal;
   output wire rd_err_axi;
   output wire rd_fatal;
+  output wire rd_stopped;
   output wire [BZA_HTAG_W-1:0] rd_err_tag;
 
   localparam integer PF_DEPTH = BZA_SLOTS;
@@ -464,8 +468,9 @@ module bza_l2p_read (
   reg [BZA_AXI_ADDR_W-1:0] ar_addr;
   reg [BZA_GROUP_W-1:0] ar_len;
   reg [BZA_RLOCK_W-1:0] ar_lock;
+  wire halt;
   wire ar_load_en = !ar_valid || ax_rd_ar_ready;
-  wire ar_load = ar_load_en && (|ar_ok);
+  wire ar_load = ar_load_en && (|ar_ok) && !halt;
   wire [BZA_CHUNK_W+2*BZA_GROUP_W-1:0] ar_place = ctx_range[ar_pick][RANGE_BITS-1:BZA_CHUNK_MUS];
   wire [BZA_AXI_ADDR_W-1:0] ar_offset = {
     {(BZA_AXI_ADDR_W - BZA_CHUNK_W - BZA_GROUP_W - 4) {1'b0}},
@@ -679,6 +684,12 @@ module bza_l2p_read (
   end
 
   assign rd_fatal = pf_fatal;
+
+  // Stop reading after a fatal error
+  // No AR is loaded once the block is fatal. The reader has stopped when every
+  // AR it loaded has also passed the AXI port.
+  assign halt = cr_fatal;
+  assign rd_stopped = halt && (ar_unsent == {BZA_RLOCKS{1'b0}});
 
   // Finished reads in completion order
   wire done_valid;

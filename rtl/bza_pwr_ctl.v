@@ -7,9 +7,10 @@ module bza_pwr_ctl (
     cr_debounce,
     jw_summary_done,
     jw_idle,
-    jw_fatal,
+    jw_stopped,
     ap_idle,
-    ap_fatal,
+    ap_stopped,
+    rd_stopped,
     rp_busy,
     rp_quiesced,
     ax_rd_outstanding,
@@ -29,9 +30,10 @@ module bza_pwr_ctl (
   input wire [BZA_DEBOUNCE_W-1:0] cr_debounce;
   input wire jw_summary_done;
   input wire jw_idle;
-  input wire jw_fatal;
+  input wire jw_stopped;
   input wire ap_idle;
-  input wire ap_fatal;
+  input wire ap_stopped;
+  input wire rd_stopped;
   input wire rp_busy;
   input wire rp_quiesced;
   input wire [4:0] ax_rd_outstanding;
@@ -91,13 +93,14 @@ module bza_pwr_ctl (
   // A power fail taken while replay walks the ring waits for replay alone,
   // because the journal writer reports its summary as done when no journal
   // was opened. After a fatal error no record can become durable, so the
-  // drain of the memory port is the end.
+  // end comes once the three units that issue have stopped and the memory
+  // port has drained.
   reg  replay_mode;
   reg  done;
   wire no_outstanding = (ax_rd_outstanding == 5'd0) && (ax_wr_outstanding == 5'd0);
   wire replay_quiet = replay_mode && rp_quiesced;
   wire journal_quiet = !replay_mode && !rp_busy && jw_summary_done && jw_idle && ap_idle;
-  wire fatal_quiet = (jw_fatal || ap_fatal) && no_outstanding;
+  wire fatal_quiet = !replay_mode && jw_stopped && ap_stopped && rd_stopped && no_outstanding;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
