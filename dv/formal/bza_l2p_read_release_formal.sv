@@ -141,8 +141,10 @@ module bza_l2p_read_release_formal (
       .rd_cpl_last(rd_cpl_last),
       .cr_l2p_base(cr_l2p_base),
       .pw_freeze(pw_freeze),
+      .cr_fatal(1'b0),
       .rd_err_axi(rd_err_axi),
       .rd_fatal(rd_fatal),
+      .rd_stopped(),
       .rd_err_tag(rd_err_tag)
   );
 

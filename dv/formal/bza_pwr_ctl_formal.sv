@@ -7,9 +7,10 @@ module bza_pwr_ctl_formal (
     cr_debounce,
     jw_summary_done,
     jw_idle,
-    jw_fatal,
+    jw_stopped,
     ap_idle,
-    ap_fatal,
+    ap_stopped,
+    rd_stopped,
     rp_busy,
     rp_quiesced,
     ax_rd_outstanding,
@@ -58,8 +59,11 @@ module bza_pwr_ctl_formal (
   // Synchronized fall to take, take to end condition, end condition to done
   localparam integer SYNC_BOUND = DEBOUNCE_MAX + ENV_BOUND + 1;
 
-  // Two synchronizer cycles from the pin, against the required 4,096
+  // Two synchronizer cycles from the pin
   localparam integer PIN_BOUND = 2 + SYNC_BOUND;
+
+  // Take edge to done, against the required 4,096
+  localparam integer TAKE_BOUND = ENV_BOUND + 1;
   localparam integer REQ_BOUND = 4096;
 
   localparam integer CNT_W = 13;
@@ -70,9 +74,10 @@ module bza_pwr_ctl_formal (
   input logic [BZA_DEBOUNCE_W-1:0] cr_debounce;
   input logic jw_summary_done;
   input logic jw_idle;
-  input logic jw_fatal;
+  input logic jw_stopped;
   input logic ap_idle;
-  input logic ap_fatal;
+  input logic ap_stopped;
+  input logic rd_stopped;
   input logic rp_busy;
   input logic rp_quiesced;
   input logic [4:0] ax_rd_outstanding;
@@ -90,9 +95,10 @@ module bza_pwr_ctl_formal (
       .cr_debounce(cr_debounce),
       .jw_summary_done(jw_summary_done),
       .jw_idle(jw_idle),
-      .jw_fatal(jw_fatal),
+      .jw_stopped(jw_stopped),
       .ap_idle(ap_idle),
-      .ap_fatal(ap_fatal),
+      .ap_stopped(ap_stopped),
+      .rd_stopped(rd_stopped),
       .rp_busy(rp_busy),
       .rp_quiesced(rp_quiesced),
       .ax_rd_outstanding(ax_rd_outstanding),
@@ -166,7 +172,7 @@ module bza_pwr_ctl_formal (
   wire no_outstanding = ax_rd_outstanding == 5'd0 && ax_wr_outstanding == 5'd0;
   wire end_condition = replay_mode ? rp_quiesced :
       (!rp_busy && jw_summary_done && jw_idle && ap_idle) ||
-      ((jw_fatal || ap_fatal) && no_outstanding);
+      (jw_stopped && ap_stopped && rd_stopped && no_outstanding);
 
   // Cycles since the take
   logic [CNT_W-1:0] since_take;
@@ -195,7 +201,8 @@ module bza_pwr_ctl_formal (
     if (rst_n && started) begin
       assert (!(counting && !quiesce_done && elapsed >= CNT_W'(SYNC_BOUND)));
       assert (!(counting && !quiesce_done && 32'(elapsed) + 2 >= PIN_BOUND));
-      assert (PIN_BOUND <= REQ_BOUND);
+      assert (!(pw_taken && !quiesce_done && since_take >= CNT_W'(TAKE_BOUND)));
+      assert (TAKE_BOUND <= REQ_BOUND);
       assert (!quiesce_done || pw_taken);
       assert (!taken_q || pw_taken);
     end

@@ -17,9 +17,11 @@ namespace {
 struct World {
   bool summary_done = false;
   bool journal_idle = false;
-  bool journal_fatal = false;
+  bool fatal = false;
+  bool journal_stopped = false;
   bool apply_idle = false;
-  bool apply_fatal = false;
+  bool apply_stopped = false;
+  bool read_stopped = false;
   bool replay_busy = false;
   bool replay_quiesced = false;
   int reads = 0;
@@ -29,8 +31,9 @@ struct World {
 // Reference power input stage: two-flop synchronizer, then a low run that
 // reaches the debounce count is taken and a shorter run is a glitch. After the
 // take, quiesce ends on replay's own quiesce if replay was walking, on a
-// durable summary with the apply engine idle otherwise, or on a fatal error
-// once the memory port has drained.
+// durable summary with the apply engine idle otherwise, or after a fatal error
+// once the journal writer, apply engine and reader have stopped and the memory
+// port has drained.
 struct Model {
   int stage1 = 1;
   int stage2 = 1;
@@ -47,7 +50,8 @@ struct Model {
     if (taken) {
       bool replay_end = replay_mode && w.replay_quiesced;
       bool journal_end = !replay_mode && !w.replay_busy && w.summary_done && w.journal_idle && w.apply_idle;
-      bool fatal_end = (w.journal_fatal || w.apply_fatal) && w.reads == 0 && w.writes == 0;
+      bool fatal_end = !replay_mode && w.journal_stopped && w.apply_stopped && w.read_stopped && w.reads == 0 &&
+                       w.writes == 0;
       if (replay_end || journal_end || fatal_end) done = true;
     }
     if (!taken) {
@@ -70,7 +74,7 @@ struct Model {
 // How the rest of the block ends its quiesce in one episode
 enum class Ending { kJournal, kNeverOpened, kReplay, kJournalFatal, kApplyFatal, kCount };
 
-const char* const kEndingName[] = {"journal", "never opened", "replay", "journal fatal", "apply fatal"};
+const char* const kEndingName[] = {"journal", "never opened", "replay", "fatal, journal last", "fatal, any order"};
 
 struct Environment {
   Ending ending = Ending::kJournal;
@@ -107,11 +111,15 @@ struct Environment {
         break;
       case Ending::kJournalFatal:
       case Ending::kApplyFatal: {
-        bool fatal = since >= fatal_at || (fatal_at < 0 && rng() % 64 == 0) || w.journal_fatal || w.apply_fatal;
-        if (ending == Ending::kJournalFatal) {
-          w.journal_fatal = fatal;
-        } else {
-          w.apply_fatal = fatal;
+        // Each unit stops some cycles after the fatal error, and the
+        // journal writer last in the first variant
+        w.fatal = w.fatal || since >= fatal_at || (fatal_at < 0 && rng() % 64 == 0);
+        bool journal_last = ending == Ending::kJournalFatal;
+        if (w.fatal) {
+          w.apply_stopped = w.apply_stopped || rng() % 8 == 0;
+          w.read_stopped = w.read_stopped || rng() % 8 == 0;
+          bool others = w.apply_stopped && w.read_stopped;
+          w.journal_stopped = w.journal_stopped || ((others || !journal_last) && rng() % 8 == 0);
         }
         w.summary_done = false;
         if (after && since >= drained_at) {
@@ -168,6 +176,7 @@ class Bench {
   int glitches_ = 0;
   int taken_ = 0;
   int quiesced_ = 0;
+  int next_ending_ = 0;
   int ending_count_[int(Ending::kCount)] = {};
 
   // Assert reset with a falling edge, so the asynchronous reset fires even from a
@@ -199,9 +208,10 @@ class Bench {
   void drive(const World& w) {
     dut_->jw_summary_done = w.summary_done;
     dut_->jw_idle = w.journal_idle;
-    dut_->jw_fatal = w.journal_fatal;
+    dut_->jw_stopped = w.journal_stopped;
     dut_->ap_idle = w.apply_idle;
-    dut_->ap_fatal = w.apply_fatal;
+    dut_->ap_stopped = w.apply_stopped;
+    dut_->rd_stopped = w.read_stopped;
     dut_->rp_busy = w.replay_busy;
     dut_->rp_quiesced = w.replay_quiesced;
     dut_->ax_rd_outstanding = w.reads;
@@ -210,7 +220,8 @@ class Bench {
 
   void pick_environment() {
     env_ = Environment();
-    env_.ending = Ending(rng_() % int(Ending::kCount));
+    // Take the endings in turn so that each is reached often enough
+    env_.ending = Ending(next_ending_++ % int(Ending::kCount));
     env_.summary_at = 1 + int(rng_() % 2500);
     env_.idle_at = int(rng_() % 2500);
     env_.fatal_at = int(rng_() % 1000) - 300;
