@@ -74,7 +74,13 @@ module bza_apply_chk (
     input logic w_push,
     input logic rwait,
     input logic [3:0] cq_count,
-    input logic [3:0] ok_count
+    input logic [3:0] ok_count,
+    input logic cr_fatal,
+    input logic halt,
+    input logic read_error,
+    input logic grant_valid,
+    input logic grant_ready,
+    input logic ap_stopped
 );
 
   localparam logic [31:0] PPA_NONE = 32'hFFFF_FFFF;
@@ -101,17 +107,17 @@ module bza_apply_chk (
       ap_sm_new_rd_row
   ));
   a_aw_stable :
-  assert property (ap_aw_valid && !ax_ap_aw_ready |=> ap_aw_valid && $stable(
+  assert property (ap_aw_valid && !ax_ap_aw_ready |=> (ap_aw_valid && $stable(
       {ap_aw_addr, ap_aw_len}
-  ));
+  )) || halt);
   a_w_stable :
   assert property (ap_w_valid && !ax_ap_w_ready |=> ap_w_valid && $stable(
       {ap_w_data, ap_w_strb, ap_w_last}
   ));
   a_ar_stable :
-  assert property (ap_ar_valid && !ax_ap_ar_ready |=> ap_ar_valid && $stable(
+  assert property (ap_ar_valid && !ax_ap_ar_ready |=> (ap_ar_valid && $stable(
       {ap_ar_addr, ap_ar_len, ap_ar_rtag}
-  ));
+  )) || halt);
   a_rel_stable :
   assert property (ap_rel_valid && !ra_ap_rel_ready |=> ap_rel_valid && $stable(
       {ap_rel_ppa, ap_rel_reason, ap_rel_seq}
@@ -190,7 +196,21 @@ module bza_apply_chk (
   a_fatal_sticky :
   assert property (ap_fatal |=> ap_fatal);
   a_fatal_no_new_window :
-  assert property (ap_fatal && !(ap_rl_valid && !ap_rl_unlock) |=> !(ap_rl_valid && !ap_rl_unlock));
+  assert property (halt && !(ap_rl_valid && !ap_rl_unlock) |=> !(ap_rl_valid && !ap_rl_unlock));
+
+  // Start and issue nothing once any unit is fatal
+  a_fatal_halts :
+  assert property (cr_fatal |-> halt);
+  a_halt_no_start :
+  assert property (halt |-> !(grant_valid && grant_ready));
+  a_halt_no_burst :
+  assert property (halt |-> !ap_aw_valid && !ap_ar_valid);
+  a_failed_read_not_written :
+  assert property (read_error |-> !cq_push);
+  a_stopped_quiet :
+  assert property (ap_stopped |-> !ap_aw_valid && !ap_ar_valid && !rwait);
+  a_stopped_sticky :
+  assert property (ap_stopped |=> ap_stopped);
 
   // A GC beat never meets a commit beat
   a_gc_beat_alone :
@@ -372,5 +392,11 @@ bind bza_apply bza_apply_chk u_apply_chk (
     .w_push(u_issue.s1_valid),
     .rwait(u_issue.state == 4'd5),
     .cq_count(cq_count),
+    .cr_fatal(cr_fatal),
+    .halt(halt),
+    .read_error(read_error),
+    .grant_valid(grant_valid),
+    .grant_ready(grant_ready),
+    .ap_stopped(ap_stopped),
     .ok_count(u_complete.ok_count)
 );

@@ -96,7 +96,23 @@ module bza_awc_top_chk (
     quiesce_done,
     irq,
     cr_init,
-    rp_init_valid
+    rp_init_valid,
+    cr_fatal,
+    cs_rl_seq_valid,
+    cs_rl_seq_slot,
+    rd_rl_valid,
+    rl_rd_ready,
+    rd_rl_unlock,
+    rd_rl_class,
+    rd_rl_slot,
+    rd_rl_lock,
+    ax_rd_r_valid,
+    ax_rd_r_resp,
+    ax_rd_r_rtag,
+    ap_slot_free_valid,
+    ap_slot_free_slot,
+    jw_slot_free_valid,
+    jw_slot_free_slot
 );
 
   `include "bza_params.vh"
@@ -201,6 +217,22 @@ module bza_awc_top_chk (
   input logic irq;
   input logic cr_init;
   input logic rp_init_valid;
+  input logic cr_fatal;
+  input logic cs_rl_seq_valid;
+  input logic [BZA_SLOT_W-1:0] cs_rl_seq_slot;
+  input logic rd_rl_valid;
+  input logic rl_rd_ready;
+  input logic rd_rl_unlock;
+  input logic rd_rl_class;
+  input logic [BZA_SLOT_W-1:0] rd_rl_slot;
+  input logic [BZA_RLOCK_W-1:0] rd_rl_lock;
+  input logic ax_rd_r_valid;
+  input logic [1:0] ax_rd_r_resp;
+  input logic [BZA_RTAG_W-1:0] ax_rd_r_rtag;
+  input logic ap_slot_free_valid;
+  input logic [BZA_SLOT_W-1:0] ap_slot_free_slot;
+  input logic jw_slot_free_valid;
+  input logic [BZA_SLOT_W-1:0] jw_slot_free_slot;
   /* verilator lint_on UNUSEDSIGNAL */
 
   localparam [2:0] AXI_SIZE_16B = 3'b100;
@@ -472,6 +504,101 @@ module bza_awc_top_chk (
   intake_closed_until_started :
   assert property (@(posedge clk) disable iff (!rst_n) desc_ready |-> journal_started)
   else $error("descriptor can be taken before the journal started");
+
+  // Nothing on the AXI port after quiesce_done
+  quiet_after_quiesce :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      quiesce_done |-> !axi_awvalid && !axi_wvalid && !axi_arvalid)
+  else $error("AXI request after quiesce_done");
+
+  // Never sequence a write whose prefetch read failed
+  // A lock whose read had an error response marks its slot at the unlock of
+  // a prefetch, and the mark clears when the slot is freed.
+  logic [BZA_RLOCKS-1:0] lock_failed;
+  logic [BZA_SLOTS-1:0] slot_failed;
+  wire read_unlock = rd_rl_valid && rl_rd_ready && rd_rl_unlock;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_failed <= '0;
+      slot_failed <= '0;
+    end else begin
+      if (read_unlock) begin
+        lock_failed[rd_rl_lock] <= 1'b0;
+        if (rd_rl_class == BZA_RL_PREFETCH && lock_failed[rd_rl_lock]) begin
+          slot_failed[rd_rl_slot] <= 1'b1;
+        end
+      end
+      if (ax_rd_r_valid && ax_rd_r_resp != BZA_AXI_OKAY) begin
+        lock_failed[ax_rd_r_rtag[BZA_RLOCK_W-1:0]] <= 1'b1;
+      end
+      if (ap_slot_free_valid) slot_failed[ap_slot_free_slot] <= 1'b0;
+      if (jw_slot_free_valid) slot_failed[jw_slot_free_slot] <= 1'b0;
+    end
+  end
+
+  failed_prefetch_not_sequenced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cs_rl_seq_valid |-> !slot_failed[cs_rl_seq_slot] && !cr_fatal)
+  else $error("slot %0d sequenced after its prefetch read failed or after a fatal error",
+              cs_rl_seq_slot);
+
+  // Judge the memory against the conditions of the quiesce bound
+  // A transfer must be taken by the second edge after its valid rises, so a
+  // second waiting edge in a row breaks the condition. A write must be
+  // answered within MEMORY_RESPONSE cycles of its last W beat, and a read's
+  // last beat must arrive within MEMORY_RESPONSE cycles of its AR. The power
+  // controller's checker reads the result.
+  localparam longint MEMORY_RESPONSE = 110;
+  longint cycle;
+  logic aw_waited;
+  logic w_waited;
+  logic ar_waited;
+  int aw_order[$];
+  longint write_last[BZA_AXI_IDS][$];
+  longint read_start[BZA_AXI_IDS];
+  logic [BZA_AXI_IDS-1:0] read_open;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle <= 0;
+      aw_waited <= 1'b0;
+      w_waited <= 1'b0;
+      ar_waited <= 1'b0;
+      read_open <= '0;
+      aw_order.delete();
+      for (int id = 0; id < BZA_AXI_IDS; id++) write_last[id].delete();
+    end else begin
+      cycle <= cycle + 1;
+      aw_waited <= axi_awvalid && !axi_awready;
+      w_waited <= axi_wvalid && !axi_wready;
+      ar_waited <= axi_arvalid && !axi_arready;
+      if (aw_fire) aw_order.push_back(int'(axi_awid));
+      if (w_fire && axi_wlast && aw_order.size() != 0) begin
+        write_last[aw_order[0]].push_back(cycle);
+        void'(aw_order.pop_front());
+      end
+      if (b_fire && write_last[axi_bid].size() != 0) void'(write_last[axi_bid].pop_front());
+      if (r_fire && axi_rlast) read_open[axi_rid] <= 1'b0;
+      if (ar_fire) begin
+        read_open[axi_arid]  <= 1'b1;
+        read_start[axi_arid] <= cycle;
+      end
+    end
+  end
+
+  logic memory_late;
+  always_comb begin
+    memory_late = (aw_waited && axi_awvalid && !axi_awready) ||
+        (w_waited && axi_wvalid && !axi_wready) || (ar_waited && axi_arvalid && !axi_arready);
+    for (int id = 0; id < BZA_AXI_IDS; id++) begin
+      if (write_last[id].size() != 0 && cycle - write_last[id][0] > MEMORY_RESPONSE) begin
+        memory_late = 1'b1;
+      end
+      if (read_open[id] && cycle - read_start[id] > MEMORY_RESPONSE) memory_late = 1'b1;
+    end
+    bza_pwr_ctl_chk_pkg::memory_late = memory_late;
+  end
 
   /* verilator lint_on SYNCASYNCNET */
 

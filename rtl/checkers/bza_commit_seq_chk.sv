@@ -191,8 +191,8 @@ module bza_commit_seq_chk (
   // Offer the summary once the journal writer is idle
   // The wait covers the freeze settling and the GC queue being collected.
   localparam int SUMMARY_BOUND = BZA_GC_QUEUE_DEPTH + 2;
-  wire summary_wait = pw_freeze && journal_open_q && !jw_fatal && jw_idle && summaries == 0 &&
-      !cs_summary_skip && !(cs_jw_valid && !summary);
+  wire summary_wait = pw_freeze && journal_open_q && !jw_fatal && !cr_fatal && jw_idle &&
+      summaries == 0 && !cs_summary_skip && !(cs_jw_valid && !summary);
   int summary_waited;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) summary_waited <= 0;
@@ -209,6 +209,11 @@ module bza_commit_seq_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       jw_cs_info_rd_valid |-> pw_freeze && !read_move)
   else $error("summary slot read while the commit pipeline uses the table");
+
+  // Sequence nothing once any unit is fatal
+  nothing_sequenced_after_fatal :
+  assert property (@(posedge clk) disable iff (!rst_n) cr_fatal |-> !record_go)
+  else $error("record sequenced after a fatal error");
 
   // Sequence numbers and tail
   sequence_follows_record :

@@ -52,7 +52,11 @@ module bza_journal_wr_chk (
     jw_slot_free_valid,
     pw_freeze,
     jw_idle,
-    jw_summary_done
+    jw_summary_done,
+    jw_cs_ready,
+    cr_fatal,
+    halt,
+    jw_stopped
 );
 
   `include "bza_params.vh"
@@ -110,6 +114,10 @@ module bza_journal_wr_chk (
   input logic pw_freeze;
   input logic jw_idle;
   input logic jw_summary_done;
+  input logic jw_cs_ready;
+  input logic cr_fatal;
+  input logic halt;
+  input logic jw_stopped;
 
   localparam int AW_SLOTS = 64;
 
@@ -123,9 +131,9 @@ module bza_journal_wr_chk (
 
   aw_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      jw_aw_valid && !ax_jw_aw_ready |=> jw_aw_valid && $stable(
+      jw_aw_valid && !ax_jw_aw_ready |=> (jw_aw_valid && $stable(
       {jw_aw_addr, jw_aw_len}
-  ))
+  )) || halt)
   else $error("AW withdrawn or changed before it was taken");
 
   w_stable :
@@ -287,8 +295,25 @@ module bza_journal_wr_chk (
 
   fatal_stops_durability :
   assert property (@(posedge clk) disable iff (!rst_n)
-      jw_fatal |-> !jw_ap_valid && !jw_rl_durable_valid)
-  else $error("record made durable after a write error");
+      jw_fatal || $past(cr_fatal) |-> !jw_ap_valid && !jw_rl_durable_valid)
+  else $error("record made durable after a fatal error");
+
+  // Take and write nothing new once any unit is fatal
+  fatal_takes_no_record :
+  assert property (@(posedge clk) disable iff (!rst_n) cr_fatal |-> halt && !jw_cs_ready)
+  else $error("record taken after a fatal error");
+
+  fatal_starts_no_burst :
+  assert property (@(posedge clk) disable iff (!rst_n) halt |-> !jw_aw_valid)
+  else $error("journal burst offered after a fatal error");
+
+  stopped_is_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) jw_stopped |-> !jw_aw_valid && !jw_w_valid)
+  else $error("journal writer reported stopped with a burst still to send");
+
+  stopped_sticky :
+  assert property (@(posedge clk) disable iff (!rst_n) jw_stopped |=> jw_stopped)
+  else $error("journal writer stopped state cleared without reset");
 
 endmodule
 

@@ -44,6 +44,9 @@ module bza_l2p_read_chk (
     side_valid,
     cpl_in_ready,
     pw_freeze,
+    cr_fatal,
+    halt,
+    rd_stopped,
     host_valid,
     host_count,
     retry_valid,
@@ -110,6 +113,9 @@ module bza_l2p_read_chk (
   input logic side_valid;
   input logic cpl_in_ready;
   input logic pw_freeze;
+  input logic cr_fatal;
+  input logic halt;
+  input logic rd_stopped;
   input logic host_valid;
   input logic [1:0] host_count;
   input logic [BZA_READ_RETRY-1:0] retry_valid;
@@ -383,8 +389,22 @@ module bza_l2p_read_chk (
   cover property (@(posedge clk) disable iff (!rst_n) pw_freeze && host_last_beat && !host_done);
 
   ar_issued_at_once :
-  assert property (@(posedge clk) disable iff (!rst_n) (|ar_ok) && !rd_ar_valid |=> rd_ar_valid)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|ar_ok) && !rd_ar_valid && !halt |=> rd_ar_valid)
   else $error("read AR ready to issue but not raised");
+
+  // No new read after a fatal error
+  no_read_after_fatal :
+  assert property (@(posedge clk) disable iff (!rst_n) cr_fatal |-> halt && !ar_load)
+  else $error("read AR loaded after a fatal error");
+
+  stopped_is_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_stopped |-> !rd_ar_valid)
+  else $error("reader reported stopped with an AR still to send");
+
+  stopped_sticky :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_stopped |=> rd_stopped)
+  else $error("reader stopped state cleared without reset");
 
   unlock_first :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,14 +1,24 @@
 // Power-loss controller checker
 
+// Memory timing seen at the AXI port
+// The top-level checker sets memory_late in every cycle in which the memory
+// breaks a condition of the quiesce bound. It stays low where no top level
+// is built, so a unit testbench is always judged.
+/* verilator lint_off DECLFILENAME */
+package bza_pwr_ctl_chk_pkg;
+  bit memory_late;
+endpackage
+/* verilator lint_on DECLFILENAME */
+
 module bza_pwr_ctl_chk (
     clk,
     rst_n,
-    power_good,
     jw_summary_done,
     jw_idle,
     ap_idle,
-    jw_fatal,
-    ap_fatal,
+    jw_stopped,
+    ap_stopped,
+    rd_stopped,
     rp_busy,
     rp_quiesced,
     ax_rd_outstanding,
@@ -23,12 +33,12 @@ module bza_pwr_ctl_chk (
 
   input logic clk;
   input logic rst_n;
-  input logic power_good;
   input logic jw_summary_done;
   input logic jw_idle;
   input logic ap_idle;
-  input logic jw_fatal;
-  input logic ap_fatal;
+  input logic jw_stopped;
+  input logic ap_stopped;
+  input logic rd_stopped;
   input logic rp_busy;
   input logic rp_quiesced;
   input logic [4:0] ax_rd_outstanding;
@@ -78,7 +88,8 @@ module bza_pwr_ctl_chk (
   ) |-> $past(
       rp_quiesced
       || (jw_summary_done && jw_idle && ap_idle)
-      || ((jw_fatal || ap_fatal) && ax_rd_outstanding == 5'd0 && ax_wr_outstanding == 5'd0)
+      || (jw_stopped && ap_stopped && rd_stopped && ax_rd_outstanding == 5'd0
+          && ax_wr_outstanding == 5'd0)
   ))
   else $error("quiesce_done rose with no end condition");
 
@@ -90,7 +101,8 @@ module bza_pwr_ctl_chk (
   wire replay_now = (pw_taken && !taken_q) ? rp_busy_q : replay_q;
   wire  end_now = replay_now ? rp_quiesced :
       (!rp_busy && jw_summary_done && jw_idle && ap_idle) ||
-      ((jw_fatal || ap_fatal) && ax_rd_outstanding == 5'd0 && ax_wr_outstanding == 5'd0);
+      (jw_stopped && ap_stopped && rd_stopped && ax_rd_outstanding == 5'd0 &&
+       ax_wr_outstanding == 5'd0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -110,34 +122,28 @@ module bza_pwr_ctl_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !ended_q || quiesce_done)
   else $error("quiesce_done late after its end condition");
 
-  // Cycles since the synchronized power_fail_n fell
-  // The count restarts at every fall before the power fail is taken, so it
-  // measures from the fall of the low run that was taken.
-  int   since_fall;
-  logic counting;
-  logic power_good_q;
+  // Cycles since the take edge
+  // The bound is judged only while the memory keeps its conditions from the
+  // take edge on: every AW, W and AR taken by the second edge after its valid
+  // rises, every write answered within 110 cycles of its last beat and every
+  // read's last beat within 110 cycles of its address.
+  int   since_take;
+  logic memory_kept;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      since_fall <= 0;
-      counting <= 1'b0;
-      power_good_q <= 1'b1;
-    end else begin
-      power_good_q <= power_good;
-      if (!pw_taken && power_good_q && !power_good) begin
-        counting   <= 1'b1;
-        since_fall <= 1;
-      end else if (!pw_taken && power_good) begin
-        counting <= 1'b0;
-      end else if (counting && !quiesce_done) begin
-        since_fall <= since_fall + 1;
-      end
+      since_take  <= 0;
+      memory_kept <= 1'b1;
+    end else if (pw_taken && !quiesce_done) begin
+      since_take  <= since_take + 1;
+      memory_kept <= memory_kept && !bza_pwr_ctl_chk_pkg::memory_late;
     end
   end
 
   quiesce_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      counting && !quiesce_done |-> since_fall <= QUIESCE_BOUND)
-  else $error("quiesce_done not raised within %0d cycles of power_fail_n falling", QUIESCE_BOUND);
+      pw_taken && !quiesce_done && memory_kept && !bza_pwr_ctl_chk_pkg::memory_late
+      |-> since_take < QUIESCE_BOUND)
+  else $error("quiesce_done not raised within %0d cycles of the take edge", QUIESCE_BOUND);
 
   /* verilator lint_on SYNCASYNCNET */
 
