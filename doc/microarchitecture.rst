@@ -206,6 +206,42 @@ completion queue and pushes the record into the apply queue (``jw_ap_*``,
 always accepted because of the backlog limit). After the first error response
 no later record becomes durable and ``jw_fatal`` is set.
 
+Fatal state
+~~~~~~~~~~~
+
+Every fatal cause (an error response on any write, on a prefetch, on a read
+of the apply engine or on a replay read) sets the CSR block's fatal register,
+which leaves it as ``cr_fatal`` and is STATUS.FATAL. The register is set one
+cycle after the unit's own flag (``jw_fatal``, ``ap_fatal``, ``rd_fatal``,
+``rp_fatal``) or ``ax_wr_err``, and the units obey it as follows:
+
+* The commit sequencer offers no new record and no summary.
+* The journal writer takes no record, makes none durable, so it pushes no
+  completion and nothing into the apply queue, and loads no AW. A burst
+  whose AW the memory port has not taken stays inside.
+* The apply engine starts no record and hands the memory port no AW or AR.
+  An apply whose AW was taken still sends its W beats and completes at its
+  write response.
+* The L2P reader loads no AR. An AR already in its request register still
+  leaves.
+
+The journal writer and the apply engine also stop on their own flag in the
+same cycle. A write whose prefetch read failed is therefore never sequenced,
+because its prefetch completes at least three cycles after ``rd_fatal``
+rises, and ``cr_fatal`` stops the sequencer one cycle after it. Each unit
+reports that it has stopped and will issue nothing more:
+
+==============  ==========================================================
+Signal          High when
+==============  ==========================================================
+``jw_stopped``  fatal, and every burst whose AW was taken has sent its W
+                beats
+``ap_stopped``  fatal, and no re-read or GC read is open from its AR to its
+                last beat
+``rd_stopped``  fatal, and every AR the reader loaded has had its AXI
+                handshake
+==============  ==========================================================
+
 Record types and the summary
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -276,7 +312,9 @@ While ``pw_freeze`` is high the engine ignores APPLY_PAUSE, writes COMMIT
 records without forwarding or re-reads, and posts no release or GC answer.
 A GC record still reads its entry and decides. ``ap_idle`` reports an empty
 queue with nothing in flight. An error response on a re-read, a GC read or an
-L2P write sets ``ap_fatal``, and ``ap_err_axi`` logs AXI_READ_ERROR.
+L2P write sets ``ap_fatal``, and ``ap_err_axi`` logs AXI_READ_ERROR. A
+failed read stops the issue path before the record's AW, so its data are
+never written or released.
 
 Replay engine
 ~~~~~~~~~~~~~
@@ -395,8 +433,12 @@ taken power failure sets ``pw_taken`` and ``pw_freeze`` until reset.
 * replay was running at the take, and ``rp_quiesced`` is high,
 * replay was not running, the summary is durable (``jw_summary_done``), and
   ``ap_idle`` and ``jw_idle`` are high,
-* a fatal error is set (``jw_fatal`` or ``ap_fatal``) and no AXI transaction
-  is outstanding.
+* replay was not running, ``jw_stopped``, ``ap_stopped`` and ``rd_stopped``
+  are high, and no AXI transaction is outstanding.
+
+The memory port counts a read as outstanding only from its AXI handshake, so
+an AR that waits in its output slice is covered by the stopped states of the
+reader and the apply engine, not by the count.
 
 Memory port
 ~~~~~~~~~~~
