@@ -518,6 +518,7 @@ void Bench::DriveInputs() {
                 static_cast<unsigned long long>(cycle_), records_.size());
   }
   d.pw_freeze = frozen_;
+  d.cr_fatal = 0;
   if (frozen_) d.cr_apply_pause = 1;
 
   // Refused GC requests, held until taken

@@ -301,6 +301,7 @@ class Bench {
     dut_->ax_rd_r_valid = 0;
     dut_->ca_rd_cpl_ready = 0;
     dut_->pw_freeze = 0;
+    dut_->cr_fatal = 0;
     dut_->cr_l2p_base = base_;
     dut_->eval();
     for (int i = 0; i < cycles; i++) {
@@ -321,6 +322,7 @@ class Bench {
 
   void drive() {
     dut_->pw_freeze = freeze_;
+    dut_->cr_fatal = 0;
     dut_->cr_l2p_base = base_;
     host_answered_ = false;
 
