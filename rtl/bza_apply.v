@@ -451,7 +451,7 @@ module bza_apply (
   wire issue_aw_ready = ax_ap_aw_ready && !halt;
   wire issue_ar_valid;
   wire issue_ar_ready = ax_ap_ar_ready && !halt;
-  reg reread_open;
+  reg  reread_open;
 
   assign ap_aw_valid = issue_aw_valid && !halt;
   assign ap_ar_valid = issue_ar_valid && !halt;

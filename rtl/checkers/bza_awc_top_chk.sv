@@ -540,8 +540,10 @@ module bza_awc_top_chk (
   failed_prefetch_not_sequenced :
   assert property (@(posedge clk) disable iff (!rst_n)
       cs_rl_seq_valid |-> !slot_failed[cs_rl_seq_slot] && !cr_fatal)
-  else $error("slot %0d sequenced after its prefetch read failed or after a fatal error",
-              cs_rl_seq_slot);
+  else
+    $error(
+        "slot %0d sequenced after its prefetch read failed or after a fatal error", cs_rl_seq_slot
+    );
 
   // Judge the memory against the conditions of the quiesce bound
   // A transfer must be taken by the second edge after its valid rises, so a

@@ -294,8 +294,9 @@ module bza_journal_wr_chk (
   else $error("fatal cleared without reset");
 
   fatal_stops_durability :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      jw_fatal || $past(cr_fatal) |-> !jw_ap_valid && !jw_rl_durable_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) jw_fatal || $past(
+      cr_fatal
+  ) |-> !jw_ap_valid && !jw_rl_durable_valid)
   else $error("record made durable after a fatal error");
 
   // Take and write nothing new once any unit is fatal
