@@ -14,6 +14,8 @@ module bza_gc_flash (
     mv_fl_src,
     mv_fl_dst,
     fl_mv_ready,
+    fl_mv_sent_valid,
+    fl_mv_sent_tag,
     fl_mv_cpl_valid,
     fl_mv_cpl_tag,
     fl_mv_cpl_status,
@@ -60,6 +62,8 @@ module bza_gc_flash (
   input wire [BZA_GC_PPA_W-1:0] mv_fl_src;
   input wire [BZA_GC_PPA_W-1:0] mv_fl_dst;
   output wire fl_mv_ready;
+  output wire fl_mv_sent_valid;
+  output wire [BZA_GC_RTAG_W-1:0] fl_mv_sent_tag;
   output wire fl_mv_cpl_valid;
   output wire [BZA_GC_RTAG_W-1:0] fl_mv_cpl_tag;
   output wire [BZA_GC_FSTAT_W-1:0] fl_mv_cpl_status;
@@ -118,12 +122,23 @@ module bza_gc_flash (
 
   assign {fcmd_op, fcmd_tag, fcmd_src, fcmd_dst} = slice_out_data;
 
-  // Outstanding single commands
-  // A LOAD_P2L or ERASE counts as outstanding from the cycle it enters the
-  // slice, so its issuer can never send a second one before the first
-  // completes.
+  // Tell the mover of each COPY transfer
+  // A COPY is outstanding only from its fcmd transfer, and the mover judges
+  // completions against that. The pulse follows fcmd_ready in the same
+  // cycle, so a completion in the cycle after the transfer is already known.
+  wire cmd_take = fcmd_valid && fcmd_ready;
+
+  assign fl_mv_sent_valid = cmd_take && (fcmd_op == BZA_GC_FOP_COPY);
+  assign fl_mv_sent_tag   = fcmd_tag[BZA_GC_RTAG_W-1:0];
+
+  // Single commands in the slice and on the flash
+  // The busy bit is set as the command enters the slice, so its issuer can
+  // never send a second one before the first completes. The sent bit is set
+  // at the fcmd transfer, and only it makes a completion the command's own.
   reg load_busy;
   reg erase_busy;
+  reg load_sent;
+  reg erase_sent;
 
   // Pick an issuer round robin
   wire [ISSUERS-1:0] request;
@@ -182,8 +197,8 @@ module bza_gc_flash (
 
   // Classify completions
   wire cpl_copy = !fcpl_tag[BZA_GC_FTAG_W-1];
-  wire cpl_load = (fcpl_tag == BZA_GC_FTAG_LOAD_P2L) && load_busy;
-  wire cpl_erase = (fcpl_tag == BZA_GC_FTAG_ERASE) && erase_busy;
+  wire cpl_load = (fcpl_tag == BZA_GC_FTAG_LOAD_P2L) && load_sent;
+  wire cpl_erase = (fcpl_tag == BZA_GC_FTAG_ERASE) && erase_sent;
   wire cpl_unknown = !cpl_copy && !cpl_load && !cpl_erase;
 
   // Hold completions only while the mover is busy
@@ -201,10 +216,15 @@ module bza_gc_flash (
   assign fl_er_cpl_status = fcpl_status;
 
   // Track the single commands
+  wire load_take = cmd_take && (fcmd_op == BZA_GC_FOP_LOAD_P2L);
+  wire erase_take = cmd_take && (fcmd_op == BZA_GC_FOP_ERASE);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       load_busy  <= 1'b0;
       erase_busy <= 1'b0;
+      load_sent  <= 1'b0;
+      erase_sent <= 1'b0;
     end else begin
       if (issue && grant[ISSUE_SCAN]) begin
         load_busy <= 1'b1;
@@ -215,6 +235,16 @@ module bza_gc_flash (
         erase_busy <= 1'b1;
       end else if (cpl_take && cpl_erase) begin
         erase_busy <= 1'b0;
+      end
+      if (load_take) begin
+        load_sent <= 1'b1;
+      end else if (cpl_take && cpl_load) begin
+        load_sent <= 1'b0;
+      end
+      if (erase_take) begin
+        erase_sent <= 1'b1;
+      end else if (cpl_take && cpl_erase) begin
+        erase_sent <= 1'b0;
       end
     end
   end

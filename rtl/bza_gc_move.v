@@ -20,6 +20,8 @@ module bza_gc_move (
     mv_fl_src,
     mv_fl_dst,
     fl_mv_ready,
+    fl_mv_sent_valid,
+    fl_mv_sent_tag,
     fl_mv_cpl_valid,
     fl_mv_cpl_tag,
     fl_mv_cpl_status,
@@ -110,6 +112,8 @@ module bza_gc_move (
   output wire [PPA_W-1:0] mv_fl_src;
   output wire [PPA_W-1:0] mv_fl_dst;
   input wire fl_mv_ready;
+  input wire fl_mv_sent_valid;
+  input wire [TAG_W-1:0] fl_mv_sent_tag;
   input wire fl_mv_cpl_valid;
   input wire [TAG_W-1:0] fl_mv_cpl_tag;
   input wire [BZA_GC_FSTAT_W-1:0] fl_mv_cpl_status;
@@ -661,6 +665,8 @@ module bza_gc_move (
   end
 
   // Hold the COPY until the flash port takes it
+  // The port can still hold it in its command slice, and the entry waits for
+  // a completion only once the port reports the fcmd transfer.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid <= 1'b0;
@@ -733,12 +739,11 @@ module bza_gc_move (
   assign mv_in_use = {{(BZA_GC_INFLIGHT_W - USE_W) {1'b0}}, in_use};
 
   // Judge completions and answers at the port
-  // A completion is the entry's own only once its COPY has been taken, and
+  // A completion is the entry's own only once its COPY has passed fcmd, and
   // an answer only once its request has been taken by that shard.
   wire [IDX_W-1:0] cpl_in_index = fl_mv_cpl_tag[IDX_W-1:0];
   wire cpl_in_take = fl_mv_cpl_valid && mv_fl_cpl_ready;
-  wire copy_take = mv_fl_valid && fl_mv_ready;
-  wire [IDX_W-1:0] copy_index = out_tag[IDX_W-1:0];
+  wire [IDX_W-1:0] sent_index = fl_mv_sent_tag[IDX_W-1:0];
 
   assign cpl_in_known = in_range(fl_mv_cpl_tag) && cpl_due[cpl_in_index];
   assign cpl_in_shard = ent_shard[cpl_in_index];
@@ -753,7 +758,7 @@ module bza_gc_move (
     end
   endgenerate
 
-  // Set a flag when the port takes the command, clear it at its own event
+  // Set a flag when the command leaves, clear it at its own event
   integer lane_index;
 
   always @(posedge clk or negedge rst_n) begin
@@ -764,8 +769,8 @@ module bza_gc_move (
       if (cpl_in_take && cpl_in_known) begin
         cpl_due[cpl_in_index] <= 1'b0;
       end
-      if (copy_take) begin
-        cpl_due[copy_index] <= 1'b1;
+      if (fl_mv_sent_valid) begin
+        cpl_due[sent_index] <= 1'b1;
       end
       for (lane_index = 0; lane_index < SH; lane_index = lane_index + 1) begin
         if (remap_rsp_valid[lane_index] && remap_rsp_ready[lane_index] &&
@@ -788,7 +793,7 @@ module bza_gc_move (
   assign mv_landed_slot = e1_slot;
 
   // Counter events
-  assign mv_evt_copy = grant_take;
+  assign mv_evt_copy = fl_mv_sent_valid;
   assign mv_evt_landed = e1_act && e1_landed;
   assign mv_evt_dropped = e1_act && e1_dropped;
   assign mv_evt_remap_error = e1_act && e1_error;
@@ -797,9 +802,11 @@ module bza_gc_move (
 
   // Queue status and table answers, read only by the checker
   // Every push is guarded by the room checks above, and the table answers
-  // of ADD and RETIRE need no action.
+  // of ADD and RETIRE need no action. A sent tag is always one of the
+  // mover's own, so its bits above the index are zero.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_status = free_in_ready ^ dest_in_ready ^ tbq_in_ready ^ (^req_in_ready) ^
+      (^fl_mv_sent_tag) ^
       (^free_count) ^ (^dest_count) ^ (^cpl_count) ^ (^ans_count) ^ tb_mv_rsp_ok ^
       (^tb_mv_rsp_state) ^ (^tb_mv_rsp_count);
   /* verilator lint_on UNUSEDSIGNAL */

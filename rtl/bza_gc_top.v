@@ -325,6 +325,8 @@ module bza_gc_top (
   wire [BZA_GC_FSTAT_W-1:0] fl_sc_cpl_status;
   wire mv_fl_valid;
   wire fl_mv_ready;
+  wire fl_mv_sent_valid;
+  wire [BZA_GC_RTAG_W-1:0] fl_mv_sent_tag;
   wire [BZA_GC_RTAG_W-1:0] mv_fl_tag;
   wire [BZA_GC_PPA_W-1:0] mv_fl_src;
   wire [BZA_GC_PPA_W-1:0] mv_fl_dst;
@@ -578,6 +580,8 @@ module bza_gc_top (
       .mv_fl_src(mv_fl_src),
       .mv_fl_dst(mv_fl_dst),
       .fl_mv_ready(fl_mv_ready),
+      .fl_mv_sent_valid(fl_mv_sent_valid),
+      .fl_mv_sent_tag(fl_mv_sent_tag),
       .fl_mv_cpl_valid(fl_mv_cpl_valid),
       .fl_mv_cpl_tag(fl_mv_cpl_tag),
       .fl_mv_cpl_status(fl_mv_cpl_status),
@@ -746,6 +750,8 @@ module bza_gc_top (
       .mv_fl_src(mv_fl_src),
       .mv_fl_dst(mv_fl_dst),
       .fl_mv_ready(fl_mv_ready),
+      .fl_mv_sent_valid(fl_mv_sent_valid),
+      .fl_mv_sent_tag(fl_mv_sent_tag),
       .fl_mv_cpl_valid(fl_mv_cpl_valid),
       .fl_mv_cpl_tag(fl_mv_cpl_tag),
       .fl_mv_cpl_status(fl_mv_cpl_status),

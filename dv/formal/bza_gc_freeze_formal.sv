@@ -71,6 +71,8 @@ module bza_gc_freeze_formal (
   wire fl_sc_cpl_valid;
   wire [BZA_GC_FSTAT_W-1:0] fl_sc_cpl_status;
   wire fl_mv_ready;
+  wire fl_mv_sent_valid;
+  wire [BZA_GC_RTAG_W-1:0] fl_mv_sent_tag;
   wire fl_mv_cpl_valid;
   wire [BZA_GC_RTAG_W-1:0] fl_mv_cpl_tag;
   wire [BZA_GC_FSTAT_W-1:0] fl_mv_cpl_status;
@@ -126,6 +128,8 @@ module bza_gc_freeze_formal (
       .mv_fl_src(mv_fl_src),
       .mv_fl_dst(mv_fl_dst),
       .fl_mv_ready(fl_mv_ready),
+      .fl_mv_sent_valid(fl_mv_sent_valid),
+      .fl_mv_sent_tag(fl_mv_sent_tag),
       .fl_mv_cpl_valid(fl_mv_cpl_valid),
       .fl_mv_cpl_tag(fl_mv_cpl_tag),
       .fl_mv_cpl_status(fl_mv_cpl_status),
