@@ -9,6 +9,8 @@ module bza_gc_flash_chk (
     fl_sc_cpl_valid,
     mv_fl_valid,
     fl_mv_ready,
+    fl_mv_sent_valid,
+    fl_mv_sent_tag,
     fl_mv_cpl_valid,
     mv_fl_cpl_ready,
     er_fl_valid,
@@ -23,8 +25,12 @@ module bza_gc_flash_chk (
     fcpl_valid,
     fcpl_tag,
     fcpl_ready,
+    fl_err_valid,
+    fl_err_info,
     load_busy,
-    erase_busy
+    erase_busy,
+    load_sent,
+    erase_sent
 );
 
   `include "bza_gc_params.vh"
@@ -38,6 +44,8 @@ module bza_gc_flash_chk (
   input logic fl_sc_cpl_valid;
   input logic mv_fl_valid;
   input logic fl_mv_ready;
+  input logic fl_mv_sent_valid;
+  input logic [BZA_GC_RTAG_W-1:0] fl_mv_sent_tag;
   input logic fl_mv_cpl_valid;
   input logic mv_fl_cpl_ready;
   input logic er_fl_valid;
@@ -52,8 +60,12 @@ module bza_gc_flash_chk (
   input logic fcpl_valid;
   input logic [BZA_GC_FTAG_W-1:0] fcpl_tag;
   input logic fcpl_ready;
+  input logic fl_err_valid;
+  input logic [BZA_GC_INFO_W-1:0] fl_err_info;
   input logic load_busy;
   input logic erase_busy;
+  input logic load_sent;
+  input logic erase_sent;
 
   /* verilator lint_off SYNCASYNCNET */
 
@@ -170,6 +182,43 @@ module bza_gc_flash_chk (
   assert property (@(posedge clk) disable iff (!rst_n) erase_open |-> erase_busy)
   else $error("ERASE outstanding but not marked busy");
 
+  // Outstanding from the fcmd transfer
+  // A command still in the slice has not reached the flash, so a completion
+  // with its tag is a stray.
+  copy_sent_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fl_mv_sent_valid == (cmd_take && fcmd_op == BZA_GC_FOP_COPY) &&
+      (!fl_mv_sent_valid || {1'b0, fl_mv_sent_tag} == fcmd_tag))
+  else $error("COPY transfer not reported to the mover as it passed fcmd");
+
+  load_sent_as_open :
+  assert property (@(posedge clk) disable iff (!rst_n) load_sent == load_open)
+  else $error("LOAD_P2L taken as sent=%0d, outstanding=%0d", load_sent, load_open);
+
+  erase_sent_as_open :
+  assert property (@(posedge clk) disable iff (!rst_n) erase_sent == erase_open)
+  else $error("ERASE taken as sent=%0d, outstanding=%0d", erase_sent, erase_open);
+
+  load_cpl_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) fl_sc_cpl_valid |-> load_open)
+  else $error("LOAD_P2L completion passed on before its command left");
+
+  erase_cpl_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) fl_er_cpl_valid |-> erase_open)
+  else $error("ERASE completion passed on before its command left");
+
+  load_stray_logged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_take && fcpl_tag == BZA_GC_FTAG_LOAD_P2L && !load_open |=>
+      fl_err_valid && fl_err_info == BZA_GC_INFO_W'(BZA_GC_FTAG_LOAD_P2L))
+  else $error("stray LOAD_P2L completion not logged");
+
+  erase_stray_logged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_take && fcpl_tag == BZA_GC_FTAG_ERASE && !erase_open |=>
+      fl_err_valid && fl_err_info == BZA_GC_INFO_W'(BZA_GC_FTAG_ERASE))
+  else $error("stray ERASE completion not logged");
+
   // Completions reach one reader at most
   completion_routed_once :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
@@ -184,8 +233,16 @@ module bza_gc_flash_chk (
   cover property (@(posedge clk) disable iff (!rst_n) fl_mv_cpl_valid && !mv_fl_cpl_ready);
   c_unknown_tag :
   cover property (@(posedge clk) disable iff (!rst_n)
-      cpl_take && fcpl_tag[BZA_GC_FTAG_W-1] && !(fcpl_tag == BZA_GC_FTAG_LOAD_P2L && load_busy) &&
-      !(fcpl_tag == BZA_GC_FTAG_ERASE && erase_busy));
+      cpl_take && fcpl_tag[BZA_GC_FTAG_W-1] && !(fcpl_tag == BZA_GC_FTAG_LOAD_P2L && load_sent) &&
+      !(fcpl_tag == BZA_GC_FTAG_ERASE && erase_sent));
+  c_copy_completion_held_in_slice :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cpl_take && !fcpl_tag[BZA_GC_FTAG_W-1] && fcmd_valid && fcmd_op == BZA_GC_FOP_COPY &&
+      fcmd_tag == fcpl_tag);
+  c_single_completion_held_in_slice :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cpl_take && (fcpl_tag == BZA_GC_FTAG_LOAD_P2L && load_busy && !load_sent ||
+                   fcpl_tag == BZA_GC_FTAG_ERASE && erase_busy && !erase_sent));
 
   // No command starts from the fourth cycle after the take
   // The freeze rises the cycle after the take, so a command that is not held

@@ -20,6 +20,8 @@ module bza_gc_move_chk (
     mv_fl_src,
     mv_fl_dst,
     fl_mv_ready,
+    fl_mv_sent_valid,
+    fl_mv_sent_tag,
     fl_mv_cpl_valid,
     fl_mv_cpl_tag,
     mv_fl_cpl_ready,
@@ -59,6 +61,7 @@ module bza_gc_move_chk (
     event_take,
     pick,
     pick_tag,
+    cpl_in_known,
     e1_valid,
     e1_known,
     e1_is_cpl,
@@ -115,6 +118,8 @@ module bza_gc_move_chk (
   input logic [PPA_W-1:0] mv_fl_src;
   input logic [PPA_W-1:0] mv_fl_dst;
   input logic fl_mv_ready;
+  input logic fl_mv_sent_valid;
+  input logic [TAG_W-1:0] fl_mv_sent_tag;
   input logic fl_mv_cpl_valid;
   input logic [TAG_W-1:0] fl_mv_cpl_tag;
   input logic mv_fl_cpl_ready;
@@ -154,6 +159,7 @@ module bza_gc_move_chk (
   input logic event_take;
   input logic [SOURCES-1:0] pick;
   input logic [TAG_W-1:0] pick_tag;
+  input logic cpl_in_known;
   input logic e1_valid;
   input logic e1_known;
   input logic e1_is_cpl;
@@ -362,9 +368,10 @@ module bza_gc_move_chk (
   logic [BZA_GC_INFO_W-1:0] err_info_due;
 
   // Judge each completion and answer as it arrives
-  // A completion is the entry's own only if the flash port took its COPY
-  // before, and an answer only if the entry's shard took its request before.
-  // The verdicts wait in order, as the events do in their queues.
+  // A completion is the entry's own only if its COPY passed fcmd before,
+  // and an answer only if the entry's shard took its request before. The
+  // verdicts wait in order, as the events do in their queues.
+  logic sh_copy_in_port[INFLIGHT];
   logic sh_copy_out[INFLIGHT];
   logic sh_request_out[INFLIGHT];
   logic [1:0] cpl_verdicts;
@@ -380,6 +387,7 @@ module bza_gc_move_chk (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int entry = 0; entry < INFLIGHT; entry++) begin
+        sh_copy_in_port[entry] <= 1'b0;
         sh_copy_out[entry] <= 1'b0;
         sh_request_out[entry] <= 1'b0;
       end
@@ -405,7 +413,11 @@ module bza_gc_move_chk (
         waiting = waiting + 1;
         if (cpl_arrive_own) sh_copy_out[cpl_arrive_index] <= 1'b0;
       end
-      if (copy_take) sh_copy_out[mv_fl_tag[IDX_W-1:0]] <= 1'b1;
+      if (copy_take) sh_copy_in_port[mv_fl_tag[IDX_W-1:0]] <= 1'b1;
+      if (fl_mv_sent_valid) begin
+        sh_copy_in_port[fl_mv_sent_tag[IDX_W-1:0]] <= 1'b0;
+        sh_copy_out[fl_mv_sent_tag[IDX_W-1:0]] <= 1'b1;
+      end
       cpl_verdicts <= verdicts;
       cpl_waiting  <= waiting;
 
@@ -432,6 +444,33 @@ module bza_gc_move_chk (
       end
     end
   end
+
+  // COPYs leave the flash port once each, after the mover handed them over
+  sent_from_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fl_mv_sent_valid |-> int'(fl_mv_sent_tag) < INFLIGHT && sh_copy_in_port[fl_mv_sent_tag[IDX_W-1:0]])
+  else $error("COPY tag %0d reported sent but not held in the flash port", fl_mv_sent_tag);
+
+  // A completion for a COPY still in the flash port is a stray
+  held_copy_completion_stray :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_arrive && int'(fl_mv_cpl_tag) < INFLIGHT && sh_copy_in_port[cpl_arrive_index] |->
+      !cpl_in_known)
+  else
+    $error(
+        "completion tag %0d taken as known while its COPY waits in the flash port", fl_mv_cpl_tag
+    );
+
+  copy_arrival_as_shadow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fl_mv_cpl_valid |-> cpl_in_known == cpl_arrive_own)
+  else
+    $error(
+        "completion tag %0d judged known=%0d on arrival, expected %0d",
+        fl_mv_cpl_tag,
+        cpl_in_known,
+        cpl_arrive_own
+    );
 
   // Classify the picked event as the design must
   logic pick_known_due;
@@ -499,7 +538,7 @@ module bza_gc_move_chk (
       assert (mv_alloc_valid == mu_take && (!mu_take || mv_alloc_slot == sc_mv_slot))
       else $error("allocation event wrong");
       counter_events :
-      assert (mv_evt_copy == grant_take && mv_evt_landed == (e1_act && e1_landed) &&
+      assert (mv_evt_copy == fl_mv_sent_valid && mv_evt_landed == (e1_act && e1_landed) &&
           mv_evt_dropped == (e1_act && e1_dropped) && mv_evt_remap_error == (e1_act && e1_error) &&
           mv_evt_program_fail == (e1_act && e1_prog_fail) &&
           mv_evt_read_fail == (e1_act && e1_read_fail))
@@ -727,6 +766,9 @@ module bza_gc_move_chk (
   c_stray_completion_of_copying_entry :
   cover property (@(posedge clk) disable iff (!rst_n)
       e1_valid && e1_is_cpl && !e1_known && e1_in_range && sh_state[e1_index] == SH_COPYING);
+  c_stray_completion_of_held_copy :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cpl_arrive && int'(fl_mv_cpl_tag) < INFLIGHT && sh_copy_in_port[cpl_arrive_index]);
   c_stray_answer_of_remapping_entry :
   cover property (@(posedge clk) disable iff (!rst_n)
       e1_valid && !e1_is_cpl && !e1_known && e1_in_range &&
