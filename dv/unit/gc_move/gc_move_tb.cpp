@@ -43,8 +43,9 @@ constexpr int kErrCopyRetry = 11;
 
 uint32_t sb_of(uint32_t ppa) { return ppa >> 20; }
 
-// Entry states as the specification defines them
-enum class State { kFree, kWaitDest, kCopying, kRemapPending, kRemapping };
+// Entry states as the specification defines them, with the COPY held in
+// the flash port between the mover's handover and the fcmd transfer
+enum class State { kFree, kWaitDest, kCopyHeld, kCopying, kRemapPending, kRemapping };
 
 struct Mu {
   uint32_t src = 0;
@@ -71,6 +72,11 @@ struct Completion {
   int pinned = -1;
 };
 
+struct PortCopy {
+  int tag = 0;
+  uint64_t taken = 0;
+};
+
 struct Answer {
   uint64_t due = 0;
   int tag = 0;
@@ -84,6 +90,7 @@ struct Knobs {
   int mu_percent = 60;
   int grant_percent = 70;
   int copy_ready_percent = 80;
+  int copy_send_percent = 80;
   int remap_ready_percent = 70;
   int table_ready_percent = 70;
   int table_delay_max = 12;
@@ -164,6 +171,7 @@ class Bench {
     knobs_.mu_percent = 100;
     knobs_.grant_percent = 100;
     knobs_.copy_ready_percent = 100;
+    knobs_.copy_send_percent = 100;
     knobs_.remap_ready_percent = 100;
     knobs_.table_ready_percent = 100;
     knobs_.cpl_min = 2000;
@@ -193,10 +201,13 @@ class Bench {
   int run_strays() {
     report_.note("INFLIGHT=%d, directed stray completions and answers", INFLIGHT);
     int scenarios = 0;
-    for (int hold = 0; hold <= 6; hold += 6) {
-      for (int offset = -3; offset <= 3 && !report_.stopped(); offset++) {
-        stray_completion(offset, hold);
-        scenarios++;
+    for (bool in_port : {false, true}) {
+      for (int hold = 0; hold <= 6; hold += 6) {
+        if (in_port && hold == 0) continue;
+        for (int offset = -3; offset <= 3 && !report_.stopped(); offset++) {
+          stray_completion(offset, hold, in_port);
+          scenarios++;
+        }
       }
     }
     int completion_strays = scenarios;
@@ -221,6 +232,7 @@ class Bench {
     knobs_.mu_percent = 0;
     knobs_.grant_percent = 100;
     knobs_.copy_ready_percent = 100;
+    knobs_.copy_send_percent = 100;
     knobs_.remap_ready_percent = 100;
     knobs_.table_ready_percent = 100;
     knobs_.cpl_min = 20;
@@ -248,15 +260,22 @@ class Bench {
   }
 
   // A PASS completion with tag 0 arrives around the grant of entry 0, before
-  // its COPY is taken, and the COPY may then wait at the flash port
-  void stray_completion(int offset, int hold) {
+  // its COPY passes fcmd. The COPY is held either at the mover's output or
+  // in the flash port's command slice.
+  void stray_completion(int offset, int hold, bool in_port) {
     quiet_knobs();
     knobs_.grant_percent = 0;
     start_one_mu();
     uint64_t grant_at = now_ + 4;
     uint64_t stray_at = now_ + uint64_t(4 + offset);
-    copy_hold_until_ = std::max(grant_at + uint64_t(hold), stray_at + 1);
-    report_.note("stray completion %d cycles from the grant, COPY held %d cycles", offset, hold);
+    uint64_t hold_until = std::max(grant_at + uint64_t(hold), stray_at + 1);
+    if (in_port) {
+      send_hold_until_ = hold_until;
+    } else {
+      copy_hold_until_ = hold_until;
+    }
+    report_.note("stray completion %d cycles from the grant, COPY held %d cycles %s", offset,
+                 hold, in_port ? "in the flash port" : "at the mover");
     for (int i = 0; i < 40 && !report_.stopped(); i++) {
       if (now_ == grant_at) knobs_.grant_percent = 100;
       if (now_ == stray_at) {
@@ -349,6 +368,8 @@ class Bench {
   bool table_busy_ = false;
   uint64_t table_due_ = 0;
   uint64_t copy_hold_until_ = 0;
+  uint64_t send_hold_until_ = 0;
+  std::deque<PortCopy> port_;
 
   static unsigned long long ull(uint64_t value) { return (unsigned long long)value; }
   bool chance(int percent) { return int(rng_() % 100) < percent; }
@@ -359,6 +380,7 @@ class Bench {
     knobs_.mu_percent = range(5, 100);
     knobs_.grant_percent = range(20, 100);
     knobs_.copy_ready_percent = range(30, 100);
+    knobs_.copy_send_percent = range(30, 100);
     knobs_.remap_ready_percent = range(20, 100);
     knobs_.table_ready_percent = range(20, 100);
     knobs_.table_delay_max = range(2, 30);
@@ -442,6 +464,7 @@ class Bench {
     }
     dut_->rst_n = 1;
     frozen_ = false;
+    port_.clear();
     clear_model();
     resets_++;
   }
@@ -453,6 +476,8 @@ class Bench {
     dut_->sc_mv_valid = mu_valid_;
     dut_->grant_valid = grant_valid_;
     dut_->fl_mv_ready = 1;
+    dut_->fl_mv_sent_valid = 0;
+    dut_->fl_mv_sent_tag = 0;
     dut_->fl_mv_cpl_valid = 0;
     dut_->remap_req_ready = 0xF;
     dut_->remap_rsp_valid = 0;
@@ -522,8 +547,11 @@ class Bench {
     dut_->grant_valid = grant_valid_;
     dut_->grant_ppa = grant_ppa_;
 
+    // Flash port: a command slice of two ahead of fcmd
+    dut_->fl_mv_ready = chance(knobs_.copy_ready_percent) && now_ >= copy_hold_until_ &&
+                        port_.size() < 2;
+
     // Flash sequencer
-    dut_->fl_mv_ready = chance(knobs_.copy_ready_percent) && now_ >= copy_hold_until_;
     if (!cpl_shown_) {
       int best = -1;
       for (int i = 0; i < int(completions_.size()); i++) {
@@ -546,6 +574,11 @@ class Bench {
     }
     if (cpl_shown_ && cpl_.bogus && dut_->mv_fl_valid && int(dut_->mv_fl_tag) == cpl_.tag)
       dut_->fl_mv_ready = 0;
+    bool send = !port_.empty() && port_.front().taken < now_ && now_ >= send_hold_until_ &&
+                chance(knobs_.copy_send_percent);
+    if (send && cpl_shown_ && cpl_.bogus && port_.front().tag == cpl_.tag) send = false;
+    dut_->fl_mv_sent_valid = send;
+    dut_->fl_mv_sent_tag = port_.empty() ? 0 : port_.front().tag;
     dut_->fl_mv_cpl_valid = cpl_shown_;
     dut_->fl_mv_cpl_tag = cpl_.tag;
     dut_->fl_mv_cpl_status = cpl_.status;
@@ -647,7 +680,31 @@ class Bench {
     // Grants and COPY
     bool grant_take = dut_->grant_valid && dut_->grant_ready;
     if (dut_->grant_ready && frozen_) report_.fail("grant ready while frozen");
-    if (dut_->mv_evt_copy != grant_take) report_.fail("copy event without a grant taken");
+    bool sent = dut_->fl_mv_sent_valid;
+    if (dut_->mv_evt_copy != sent) report_.fail("copy event without a COPY passing fcmd");
+    if (sent) {
+      tag = port_.front().tag;
+      port_.pop_front();
+      Entry& entry = entries_[tag];
+      if (strict && entry.state != State::kCopyHeld) {
+        report_.fail("model: COPY tag %d sent from state %d", tag, int(entry.state));
+      } else if (strict) {
+        entry.state = State::kCopying;
+        stats_.copies++;
+        int status = kPass;
+        int roll = int(rng_() % 100);
+        if (roll < knobs_.read_fail_percent) {
+          status = kReadFail;
+        } else if (roll < knobs_.read_fail_percent + knobs_.program_fail_percent) {
+          status = kProgramFail;
+        } else if (roll < knobs_.read_fail_percent + knobs_.program_fail_percent +
+                              knobs_.erase_fail_percent) {
+          status = kEraseFail;
+        }
+        completions_.push_back(
+            Completion{now_ + uint64_t(range(knobs_.cpl_min, knobs_.cpl_max)), tag, status, false});
+      }
+    }
     if (dut_->mv_fl_valid && dut_->fl_mv_ready) {
       tag = dut_->mv_fl_tag;
       uint32_t src = dut_->mv_fl_src, dst = dut_->mv_fl_dst;
@@ -656,6 +713,7 @@ class Bench {
       } else {
         grants_taken_.pop_front();
       }
+      port_.push_back(PortCopy{tag & (kTags - 1), now_});
       if (tag >= INFLIGHT) {
         report_.fail("COPY with tag %d", tag);
       } else if (strict) {
@@ -673,22 +731,9 @@ class Bench {
           report_.fail("COPY tag %d source %08x, entry in state %d with source %08x", tag, src,
                        int(entry.state), entry.mu.src);
         }
-        entry.state = State::kCopying;
+        entry.state = State::kCopyHeld;
         entry.dst = dst;
         destinations_[dst] = tag;
-        stats_.copies++;
-        int status = kPass;
-        int roll = int(rng_() % 100);
-        if (roll < knobs_.read_fail_percent) {
-          status = kReadFail;
-        } else if (roll < knobs_.read_fail_percent + knobs_.program_fail_percent) {
-          status = kProgramFail;
-        } else if (roll < knobs_.read_fail_percent + knobs_.program_fail_percent +
-                              knobs_.erase_fail_percent) {
-          status = kEraseFail;
-        }
-        completions_.push_back(
-            Completion{now_ + uint64_t(range(knobs_.cpl_min, knobs_.cpl_max)), tag, status, false});
       }
     }
     if (grant_take) {
@@ -881,7 +926,7 @@ class Bench {
     for (int lane = 0; lane < kShards; lane++) {
       if (answer_shown_[lane] || !answers_[lane].empty()) return false;
     }
-    return dut_->mv_in_use == 0 && !dut_->mv_tb_valid && !dut_->mv_fl_valid;
+    return dut_->mv_in_use == 0 && !dut_->mv_tb_valid && !dut_->mv_fl_valid && port_.empty();
   }
 
   // Stop the scanner and let every entry finish, then compare the totals
@@ -986,7 +1031,7 @@ class Bench {
       drive(true);
       dut_->eval();
       if (i >= 2 && (dut_->mv_free_valid || dut_->mv_alloc_valid || dut_->mv_landed_valid ||
-                     dut_->mv_err_valid || dut_->mv_evt_copy || dut_->mv_evt_landed ||
+                     dut_->mv_err_valid || dut_->mv_evt_landed ||
                      dut_->mv_evt_dropped || dut_->mv_evt_remap_error ||
                      dut_->mv_evt_program_fail || dut_->mv_evt_read_fail))
         report_.fail("event after the freeze");
