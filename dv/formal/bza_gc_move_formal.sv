@@ -14,6 +14,8 @@ module bza_gc_move_formal (
     grant_valid,
     grant_ppa,
     fl_mv_ready,
+    fl_mv_sent_valid,
+    fl_mv_sent_tag,
     fl_mv_cpl_valid,
     fl_mv_cpl_tag,
     fl_mv_cpl_status,
@@ -50,6 +52,8 @@ module bza_gc_move_formal (
   input logic grant_valid;
   input logic [PPA_W-1:0] grant_ppa;
   input logic fl_mv_ready;
+  input logic fl_mv_sent_valid;
+  input logic [TAG_W-1:0] fl_mv_sent_tag;
   input logic fl_mv_cpl_valid;
   input logic [TAG_W-1:0] fl_mv_cpl_tag;
   input logic [BZA_GC_FSTAT_W-1:0] fl_mv_cpl_status;
@@ -115,6 +119,8 @@ module bza_gc_move_formal (
       .grant_valid(grant_valid),
       .grant_ppa(grant_ppa),
       .fl_mv_ready(fl_mv_ready),
+      .fl_mv_sent_valid(fl_mv_sent_valid),
+      .fl_mv_sent_tag(fl_mv_sent_tag),
       .fl_mv_cpl_valid(fl_mv_cpl_valid),
       .fl_mv_cpl_tag(fl_mv_cpl_tag),
       .fl_mv_cpl_status(fl_mv_cpl_status),
@@ -191,14 +197,53 @@ module bza_gc_move_formal (
     end
   end
 
+  // Flash port command slice
+  // The port holds up to two COPYs taken from the mover and reports each one
+  // as it passes fcmd, in order and no earlier than the cycle after the take.
+  logic [1:0] port_fill;
+  logic [IDX_W-1:0] port_tag[2];
+
+  wire copy_take = mv_fl_valid && fl_mv_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      port_fill <= 2'd0;
+    end else begin
+      case ({
+        copy_take, fl_mv_sent_valid
+      })
+        2'b10: begin
+          port_tag[port_fill[0]] <= mv_fl_tag[IDX_W-1:0];
+          port_fill <= port_fill + 2'd1;
+        end
+        2'b01: begin
+          port_tag[0] <= port_tag[1];
+          port_fill <= port_fill - 2'd1;
+        end
+        2'b11: begin
+          if (port_fill == 2'd1) port_tag[0] <= mv_fl_tag[IDX_W-1:0];
+          else port_tag[0] <= port_tag[1];
+          port_tag[1] <= mv_fl_tag[IDX_W-1:0];
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  always @(*) begin
+    if (!rst_n || port_fill == 2'd2) assume (!fl_mv_ready);
+    if (!rst_n || port_fill == 2'd0) assume (!fl_mv_sent_valid);
+    if (fl_mv_sent_valid) assume (fl_mv_sent_tag == TAG_W'(port_tag[0]));
+  end
+
   // Completions and answers come only for commands and requests issued and
   // not yet answered, or carry a tag outside the table. The strays task
   // drops this rule, so any tag can come at any time. A stray tag that names
-  // an entry waiting for exactly that event cannot be told from its own.
+  // an entry waiting for exactly that event cannot be told from its own, but
+  // one that names a COPY still in the flash port can.
   logic [INFLIGHT-1:0] copy_open;
   logic [2*INFLIGHT-1:0] remap_open;
 
-  wire copy_issue = mv_fl_valid && fl_mv_ready;
   wire copy_done = fl_mv_cpl_valid && mv_fl_cpl_ready && fl_mv_cpl_tag < TAG_W'(INFLIGHT);
 
   always @(posedge clk) begin
@@ -207,7 +252,7 @@ module bza_gc_move_formal (
       remap_open <= '0;
     end else begin
       if (copy_done) copy_open[fl_mv_cpl_tag[IDX_W-1:0]] <= 1'b0;
-      if (copy_issue) copy_open[mv_fl_tag[IDX_W-1:0]] <= 1'b1;
+      if (fl_mv_sent_valid) copy_open[fl_mv_sent_tag[IDX_W-1:0]] <= 1'b1;
       for (int lane = 0; lane < 2; lane++) begin
         if (remap_rsp_valid[lane] && remap_rsp_ready[lane] &&
             remap_rsp_tag[lane*TAG_W+:TAG_W] < TAG_W'(INFLIGHT)) begin
@@ -321,10 +366,11 @@ module bza_gc_move_formal (
   // Helper invariants for induction
   // Every entry in use sits in exactly one place for its state: an entry
   // waiting for a destination in the destination queue or the copy stage, a
-  // copying entry in the COPY register, among the open copies, in the
-  // completion queue or in the event stage, and a remapping entry in its
-  // lane's request queue, among its open requests, in its answer queue or in
-  // the event stage. Every free entry sits once in the free list.
+  // copying entry in the COPY register, in the flash port, among the open
+  // copies, in the completion queue or in the event stage, and a remapping
+  // entry in its lane's request queue, among its open requests, in its
+  // answer queue or in the event stage. Every free entry sits once in the
+  // free list.
   localparam [1:0] ENT_FREE = 2'd0;
   localparam [1:0] ENT_WAIT_DEST = 2'd1;
   localparam [1:0] ENT_COPYING = 2'd2;
@@ -432,6 +478,7 @@ module bza_gc_move_formal (
       assert (u_dut.g_lane[1].u_req_queue.wr_ptr == 2'(u_dut.g_lane[1].u_req_queue.g_flops.rd_ptr + u_dut.g_lane[1].u_req_queue.fill));
       assert (u_dut.g_lane[2].u_req_queue.fill == 3'd0 && u_dut.g_lane[3].u_req_queue.fill == 3'd0);
       assert (u_dut.tbq_count <= 3'd4);
+      assert (port_fill <= 2'd2);
 `ifndef STRAYS
       if (u_dut.e1_valid && u_dut.e1_tag < 8'(INFLIGHT)) assert (u_dut.e1_known);
       for (int slot = 0; slot < 2; slot++) begin
@@ -493,7 +540,7 @@ module bza_gc_move_formal (
       // Filling after reset
       if (u_dut.init_busy) begin
         assert (held == '0 && u_dut.in_use == '0 && !(u_dut.e1_valid && u_dut.e1_known) && !in_copy_stage &&
-                !u_dut.out_valid && u_dut.u_dest_queue.fill == '0 && copy_open == '0 &&
+                !u_dut.out_valid && u_dut.u_dest_queue.fill == '0 && port_fill == '0 && copy_open == '0 &&
                 remap_open == '0);
         assert (u_dut.u_free_list.g_flops.rd_ptr == '0 &&
                 u_dut.u_free_list.fill == {1'b0, u_dut.init_index[IDX_W-1:0]} &&
@@ -514,7 +561,9 @@ module bza_gc_move_formal (
             entry
         )) + 5'(in_copy_stage && u_dut.cp_index == 3'(entry)) ==
             5'(ent_state[entry] == ENT_WAIT_DEST));
-        copies = 4'(u_dut.out_valid && u_dut.out_tag == 8'(entry)) + 4'(copy_open[entry]) +
+        copies = 4'(u_dut.out_valid && u_dut.out_tag == 8'(entry)) +
+            4'(port_fill >= 2'd1 && port_tag[0] == 3'(entry)) +
+            4'(port_fill == 2'd2 && port_tag[1] == 3'(entry)) + 4'(copy_open[entry]) +
             4'(in_cpl_queue(entry)) + 4'(e1_here && u_dut.e1_is_cpl && u_dut.e1_tag == 8'(entry));
         if (ent_state[entry] == ENT_COPYING) begin
           assert (copies == 4'd1 || (frozen_q && copies == 4'd0));
@@ -582,6 +631,7 @@ module bza_gc_move_formal (
       cover (cr_frozen && remap_req_valid[0]);
 `else
       cover (u_dut.pick[0] && !u_dut.cpl_known && ent_state[u_dut.cpl_index] == ENT_COPYING);
+      cover (u_dut.pick[0] && !u_dut.cpl_known && port_fill != 2'd0 && port_tag[0] == u_dut.cpl_index);
       cover (u_dut.pick[1] && !u_dut.answer_known[0] &&
              ent_state[u_dut.g_answer[0].ans_index] == ENT_REMAPPING &&
              u_dut.ent_shard[u_dut.g_answer[0].ans_index] == 2'd0);
