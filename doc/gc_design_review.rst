@@ -67,9 +67,9 @@ GC-6 The collector is reset alone while the flash         high     A collector s
      frees a superblock that was not erased.                       meets a reused GC tag the same way, and no register
                                                                    shows it (known issue).
 GC-7 A completion or remap answer with no command or      high     The mover judges each record as it enters its queue,   ``bza_gc_move strays`` proof,
-     request behind it waits in the mover's two-entry              against one flag per entry that is set when the flash  the strays run of the
-     queue while its entry moves on. The mover judged              port takes the COPY or the shard takes the remap       ``gc_move`` unit test,
-     the tag only when the record left the queue, so a             request, and the verdict travels with the record.      ``gc_strays 194`` and ``195``
+     request behind it waits in the mover's two-entry              against one flag per entry that is set when the COPY   the strays run of the
+     queue while its entry moves on. The mover judged              passes ``fcmd`` or the shard takes the remap request,  ``gc_move`` unit test,
+     the tag only when the record left the queue, so a             and the verdict travels with the record.               ``gc_strays 194`` and ``195``
      PASS queued while its entry waited for its
      destination was taken as the COPY's completion, and
      a remap was sent for a destination that was never

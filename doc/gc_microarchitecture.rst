@@ -381,11 +381,24 @@ Flash port
 The flash port (``bza_gc_flash``) takes commands from the scanner, the mover
 and the erase control round robin into one register slice, so a new command
 is never started once the freeze is set. It puts the tag on each command: ``{0, entry}`` for a COPY, 0x100 for
-LOAD_P2L and 0x101 for ERASE. It keeps one bit each for an outstanding
-LOAD_P2L and ERASE, and it routes completions by tag class. A completion with a
-tag of neither class, or of a class with nothing outstanding, is logged as
-UNKNOWN_FTAG and dropped. COPY completions go to the mover, which can hold
-``fcpl_ready`` low.
+LOAD_P2L and 0x101 for ERASE. The slice holds up to two commands, so a
+command taken from its issuer can wait there while ``fcmd_ready`` is low.
+A command is outstanding only from its ``fcmd`` transfer, and the port
+routes completions by tag class.
+
+For LOAD_P2L and ERASE the port keeps two bits each. The busy bit is set when
+the command enters the slice and holds its issuer back until the completion.
+The sent bit is set at the ``fcmd`` transfer, and only a completion taken
+while it is set belongs to the command. A completion with a tag of neither
+class, or of a single command that has not passed ``fcmd``, is logged as
+UNKNOWN_FTAG and dropped.
+
+COPY completions go to the mover, which can hold ``fcpl_ready`` low. The port
+raises ``fl_mv_sent_valid`` with the tag's low eight bits on
+``fl_mv_sent_tag`` in the cycle of each COPY transfer. The pulse comes from
+``fcmd_ready`` through one gate, and the mover uses it only to set an entry
+flag, so the path from the input to the flops is short. ``mv_evt_copy``
+repeats the pulse, so CNT_COPIES counts each COPY at its transfer.
 
 Mover
 -----
@@ -402,8 +415,8 @@ Field                Storage    Written
 state                flops      allocation, grant, completion, answer
 shard, victim slot   flops      allocation
 failure count        flops      allocation (cleared), each retried failure
-two arrival flags    flops      COPY or remap request taken, known record
-                                arrived
+two arrival flags    flops      COPY sent or remap request taken, known
+                                record arrived
 source PPA           RAM lane   allocation
 local LPN            RAM lane   allocation
 destination PPA      RAM lane   each grant
@@ -431,8 +444,10 @@ The copy stage pops the destination queue and reads the entry's source from
 the RAM in a cycle where the event stages leave the read port free. It then
 offers ``grant_ready``, and the grant taken is written into the entry, which
 becomes COPYING. The COPY waits in an output register until the flash port
-takes it. The stage issues one COPY every two cycles at best, and
-``mv_evt_copy`` counts each grant taken, reissues included.
+takes it, and it can then wait in the port's slice until ``fcmd``. The stage
+issues one COPY every two cycles at best. ``mv_evt_copy`` is raised by the
+port's ``fl_mv_sent_valid`` for each COPY transfer, reissues included, so a
+COPY that a freeze holds in the slice is never counted.
 
 Completions and answers
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -440,11 +455,13 @@ Completions and answers
 Flash completions and the answers of each shard enter queues of two, whose
 readies come from their own fill. A record's tag is judged in the cycle the
 record enters its queue, and the verdict is stored with it. A completion is
-known only if the flash port (``fl_mv_ready``) has taken the entry's COPY and
-no known completion has arrived since, and an answer only if the entry's own
-shard has taken its remap request and no known answer has arrived since. One
-flag per entry for each kind is set at that handshake and cleared when the
-known record arrives. A stray that waits in a queue while its entry moves on
+known only if the flash port has reported the entry's COPY transfer on
+``fl_mv_sent_valid`` in an earlier cycle and no known completion has arrived
+since, and an answer only if the entry's own shard has taken its remap
+request and no known answer has arrived since. One flag per entry for each
+kind is set at that handshake and cleared when the known record arrives. A
+completion for a COPY that still waits in the flash port's slice is therefore
+a stray. A stray that waits in a queue while its entry moves on
 therefore stays unknown. Stage 0 takes one record per cycle, round robin over
 the five queues. It acts on a record only if it arrived known. The entry of
 such a record still waits for it, which the mover proof shows, so the entry
@@ -508,24 +525,28 @@ The checker ``bza_gc_move_chk`` keeps a shadow of every entry, follows each
 destination from its grant until it leaves, and checks the table requests
 against its own queue of expected requests. It judges every completion and
 answer on arrival from the port handshakes and checks the verdict that
-stage 1 acts on. The unit test in ``dv/unit/gc_move`` keeps its own model of
-the entries and drives every port with gaps, backpressure, injected copy
-failures, unknown tags, freezes and resets under traffic. Its strays run sends
-a PASS completion for entry 0 at each cycle from three before to three after
-its grant, with the COPY taken at once or held six cycles, and a LANDED answer
-at each cycle from three before to six after the entry's completion while its
-remap request is held.
+stage 1 acts on. It also keeps each COPY between the flash port's take and
+its transfer, checks that every ``fl_mv_sent_valid`` names one of them and
+that a completion for one of them is judged a stray. The unit test in
+``dv/unit/gc_move`` keeps its own model of the entries and of the flash
+port's slice of two, and drives every port with gaps, backpressure, delays in
+the slice, injected copy failures, unknown tags, freezes and resets under
+traffic. Its strays run sends a PASS completion for entry 0 at each cycle
+from three before to three after its grant. The COPY is taken at once, held
+six cycles at the mover, or taken at once and held six cycles in the slice.
+It also sends a LANDED answer at each cycle from three before to six after
+the entry's completion while its remap request is held.
 
 ==========================  ==========  ===========  =========================
 Run                         INFLIGHT    Seeds        Result
 ==========================  ==========  ===========  =========================
-Move rate, 40,000 cycles    256         1            8.40 cycles per moved MU
+Move rate, 40,000 cycles    256         1            8.43 cycles per moved MU
                                                      (target 16)
 Random traffic,             256         1, 2, 3      passed
 200,000 cycles each
 Random traffic,             8           4, 5, 6      passed
 200,000 cycles each
-Strays, 24 cases            256, 8      1            passed
+Strays, 31 cases            256, 8      1            passed
 ==========================  ==========  ===========  =========================
 
 The rate run uses copies of 2,000 cycles and answers within 200 cycles, and

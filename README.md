@@ -678,7 +678,6 @@ since been replaced by those measured for 1.0.1.
 |---|---|
 | Bzura-AWC: the quiesce bound is not proved through the journal writer and the apply engine | the proof chain closes when replay was running at the take. In the normal mode the commit sequencer's summary offer and the L2P reader's lock release are now proved links, but the journal writer's link (build, write and retire every accepted record) and the apply engine's backlog with its cycles per record are still assumed. At reduced sizes, bounded model checking of the journal writer reached step 50 without a counterexample and k-induction failed at its first step. The apply engine's link has no harness. This was the last attempt. The power tests measure 2,180 cycles worst at full size against 4,096 |
 | Bzura-AWC: `bza_shadow_map` does not route clean at its full 512 rows | best of three macro placements was 1,830 router DRC violations at the register-file pins; it is laid out at 256 rows, where it routes clean |
-| Bzura-GC: a stray completion for a COPY held in the flash port's command slice | the mover takes a COPY as issued once the flash port's two-entry command slice takes it. A completion with the tag of a COPY still held there while `fcmd_ready` is low is taken as its own, where the specification logs UNKNOWN_FTAG. Such a completion can come only from a sequencer that breaks its protocol, or from before a collector reset that broke the reset rule. A fix needs the flash port to signal the `fcmd` handshake to the mover |
 | Bzura-GC: synthesis margin after two attempts | the request was a layout estimate that meets 425 MHz with real margin, where 1.0 had 4 ps. The scanner's LPN to L2P address path has its own stage since 1.0.1, and the estimate of the final RTL of 1.0.1 is met with 86 ps to spare (`make synth-gc`, +49.7 ps with ideal clocks). Earlier runs of 1.0.1 gave 42 ps on the 64-bit compare of a release sequence number with the running maximum in `bza_gc_erase_seq`. A second attempt built that compare as a tree: it left the worst paths, but the estimate stayed at 41 ps on a 32-bit counter increment of the CSR block and a table stage, and an attempt that compared one stage early came out 83.7 ps short with ideal clocks. Neither was kept. The synthesis figure moves by tens of picoseconds from run to run |
 | Bzura-GC: limits of the test with a real Bzura-AWC | the four-shard system test (`dv/sys_tb`) injects no AXI errors and no LOAD_P2L failures, does not cut power during replay and resets no shard alone. The one-shard test (`dv/gc_awc_tb`) still keeps shards 1 to 3 idle and takes collector destinations only from superblocks never used before in its run |
 | Bzura-GC: one branch and one checker cover property are not reached | `make coverage` reaches 1,157 of 1,158 branches and 77 of the 78 cover properties outside the plan. `c_deep_backlog` needs three single-event errors of the erase control or the CSR block within a few cycles while four other sources log back to back, and `gc_error_sources` lines up two. The settle timer's branch needs one count read of `bza_gc_erase_slot` to wait 64 cycles behind the erase control's other table requests. The longest wait seen is 12 cycles, and by count it stays under about 60, which is not proved |
