@@ -234,6 +234,11 @@ module bza_gc_move_formal (
     if (!rst_n || port_fill == 2'd2) assume (!fl_mv_ready);
     if (!rst_n || port_fill == 2'd0) assume (!fl_mv_sent_valid);
     if (fl_mv_sent_valid) assume (fl_mv_sent_tag == TAG_W'(port_tag[0]));
+`ifdef COVER
+    // Send each COPY in the cycle after its take, which is all that the
+    // covers need and keeps the cover tasks within the time limit
+    if (rst_n && port_fill != 2'd0) assume (fl_mv_sent_valid);
+`endif
   end
 
   // Completions and answers come only for commands and requests issued and
@@ -631,7 +636,8 @@ module bza_gc_move_formal (
       cover (cr_frozen && remap_req_valid[0]);
 `else
       cover (u_dut.pick[0] && !u_dut.cpl_known && ent_state[u_dut.cpl_index] == ENT_COPYING);
-      cover (u_dut.pick[0] && !u_dut.cpl_known && port_fill != 2'd0 && port_tag[0] == u_dut.cpl_index);
+      cover (fl_mv_cpl_valid && mv_fl_cpl_ready && !u_dut.cpl_in_known && port_fill != 2'd0 &&
+             fl_mv_cpl_tag == 8'(port_tag[0]));
       cover (u_dut.pick[1] && !u_dut.answer_known[0] &&
              ent_state[u_dut.g_answer[0].ans_index] == ENT_REMAPPING &&
              u_dut.ent_shard[u_dut.g_answer[0].ans_index] == 2'd0);
