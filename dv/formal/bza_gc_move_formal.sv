@@ -331,6 +331,10 @@ module bza_gc_move_formal (
     assume (cr_max_inflight == BZA_GC_INFLIGHT_W'(1));
     assume (!cr_frozen);
 `endif
+`ifdef REMAP
+    // Keep one entry, which is all that the retry and freeze covers need
+    assume (cr_max_inflight == BZA_GC_INFLIGHT_W'(1));
+`endif
 `endif
   end
 
@@ -629,18 +633,19 @@ module bza_gc_move_formal (
 
   always @(*) begin
     if (rst_n && started) begin
-`ifndef STRAYS
-      cover (held == '1);
-      cover (u_dut.e1_retry);
-      cover (reused && mv_fl_valid);
-      cover (cr_frozen && remap_req_valid[0]);
-`else
+`ifdef STRAYS
       cover (u_dut.pick[0] && !u_dut.cpl_known && ent_state[u_dut.cpl_index] == ENT_COPYING);
       cover (fl_mv_cpl_valid && mv_fl_cpl_ready && !u_dut.cpl_in_known && port_fill != 2'd0 &&
              fl_mv_cpl_tag == 8'(port_tag[0]));
       cover (u_dut.pick[1] && !u_dut.answer_known[0] &&
              ent_state[u_dut.g_answer[0].ans_index] == ENT_REMAPPING &&
              u_dut.ent_shard[u_dut.g_answer[0].ans_index] == 2'd0);
+`elsif REMAP
+      cover (u_dut.e1_retry);
+      cover (cr_frozen && remap_req_valid[0]);
+`else
+      cover (held == '1);
+      cover (reused && mv_fl_valid);
 `endif
     end
   end

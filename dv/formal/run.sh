@@ -64,6 +64,7 @@ jobs=(
   "bza_gc_move prove"
   "bza_gc_move strays"
   "bza_gc_move cover"
+  "bza_gc_move cover_remap"
   "bza_gc_move cover_strays"
   "bza_gc_freeze prove"
   "bza_gc_freeze ports"

@@ -322,7 +322,7 @@ through `sw/bza_gc_regs.h`.
 | Control outputs known after reset from unknown state | all | 15 of 15, in all 2,417 samples | `make gls` |
 | Line and branch coverage of the collector's RTL | 90% each, every plan cover point reached | 100.0% lines, 99.9% branches, 5 unreachable points excluded with reasons, 9 of 9 cover points | `make coverage` |
 | Mutants killed | 30 rows, at most two waived | 29 of 30 killed, 1 proved equivalent and waived (m60) | `make mutants` |
-| Formal proofs at 8 superblocks, 8 in-flight entries, 2 active shards | table counts, erase rule, in-flight entries, freeze, progress | table counts, the erase rule, in-flight entries, the freeze, ERASE within 64 cycles of the fence acknowledge, FREE_FIFO_FULL drops and their log entries, the table taking each erase-control request within 23 waiting cycles, the head's bound to its count read (59 cycles with a nearly idle table, 227 under any load), and the mover's verdict on strays taken at their arrival proved unbounded; 17 tasks | `make formal` |
+| Formal proofs at 8 superblocks, 8 in-flight entries, 2 active shards | table counts, erase rule, in-flight entries, freeze, progress | table counts, the erase rule, in-flight entries, the freeze, ERASE within 64 cycles of the fence acknowledge, FREE_FIFO_FULL drops and their log entries, the table taking each erase-control request within 23 waiting cycles, the head's bound to its count read (59 cycles with a nearly idle table, 227 under any load), and the mover's verdict on strays taken at their arrival proved unbounded; 18 tasks | `make formal` |
 | Worst setup slack, ideal clocks, ASAP7 slow corner, full size | 0 ps or more at 2,350 ps | +49.7 ps, total negative slack 0, 96,718 cells (layout estimate: met with 86 ps to spare) | `make synth` (`synth-gc`) |
 | Layouts with every net routed and no router DRC violation | every unit | 8 of 8 at full size (0 unrouted nets, 0 violations), 6 of them laid out again for 1.0.1 | `make pnr` |
 | Worst setup slack over the layouts, WC corner | 0 ps or more at 2,350 ps | +114.9 ps (`bza_gc_erase`), total negative slack 0 | `make pnr` |
