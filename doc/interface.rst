@@ -79,9 +79,13 @@ A descriptor whose count is 0 or above 32, or whose range crosses its chunk
 completion with status INVALID. ``desc_ready`` is low until the journal has
 started (see Journal start), while CTRL.INTAKE_EN is 0, while the ring lacks
 room for the summary reserve, while the block is fatal, after a power failure
-has been taken, while a write held in the intake waits for a slot or shadow
-rows, and in reset. Descriptors are taken in order. A write waits at
-the intake for a free slot, and descriptors behind it wait too.
+has been taken, and in reset. Descriptors are taken in order. Every valid
+write descriptor claims a slot and its shadow rows at its handshake, so
+``desc_ready`` is also low while 64 valid writes have been taken whose slots
+are not yet free, and while the free shadow rows (ROWS_FREE) are fewer than
+the rows still owed to the writes taken plus 8, the rows of a whole chunk.
+Reads are held with the writes, and no descriptor that has been taken waits
+behind a write that lacks a slot or rows.
 
 The host tag is opaque to the block. Tags of commands in flight need not be
 unique.
@@ -303,11 +307,14 @@ different IDs may interleave. An error response on any write (journal or L2P)
 is fatal: the block logs AXI_WRITE_ERROR, sets STATUS.FATAL and IRQ bit 0,
 closes the intake, and waits for reset. An error response on a read of a host
 read gives that read a READ_ERROR completion. An error response on an L2P
-read of a prefetch or of the apply engine is fatal in the same way and is
-logged as AXI_READ_ERROR with host tag 0. Nothing derived from the failed read
-is used, and no later record is sequenced, completed or applied, as after a
-journal write error. Errors on replay's reads are given in the Replay
-section.
+read of a prefetch, of the apply engine or of replay is fatal in the same way
+and is logged as AXI_READ_ERROR with host tag 0. Nothing derived from a failed
+read is used. From the cycle in which STATUS.FATAL is set, no record is
+sequenced or becomes durable and no new AW or AR is issued, so a write whose
+prefetch failed is never sequenced or completed. Transactions already issued
+finish, completions already queued are posted, and an apply whose L2P write was
+issued releases at its write response. A host read that has not issued its
+table read never completes. Replay's errors are given in the Replay section.
 
 The AXI interconnect and the DRAM controller must be reset together with the
 block, because responses to transactions issued before a reset cannot be
@@ -673,11 +680,18 @@ A walk that comes back to the head after a full lap stops there with reason 3
 and zeroes nothing. A walk that stops at the head record itself zeroes the
 whole ring. After a fatal error nothing is zeroed, REPLAY_DONE is set once
 every transaction has finished, and the pointers are not moved. An error
-response on any replay read, whether or not its beat is used, stops the walk
-with reason 6 and sets FATAL. It is logged only as REPLAY_STOP with reason 6,
-whether the read was of the ring or of the L2P table. An error response on a
-zeroing write sets FATAL and keeps the walk's stop reason, so firmware checks
-STATUS.FATAL after a replay. CTRL.APPLY_PAUSE does not hold replay's applies.
+response on any replay read, whether or not its beat is used, sets FATAL
+and stops the walk with reason 6. The walk applies no further
+record. Its stop point names the record it was on when the response arrived,
+which can lie before the record that holds the failed beat, and that record
+may already have its L2P write and part of its releases done. The stop is
+reported once every ring read has returned. An error on a ring read is logged
+only as REPLAY_STOP with reason 6, and an error on replay's L2P read also as
+AXI_READ_ERROR with host tag 0. An error response on a zeroing write sets
+FATAL and keeps the walk's stop reason, so firmware checks STATUS.FATAL after
+a replay. CTRL.APPLY_PAUSE does not hold replay's applies. After a good stop,
+REPLAY_DONE and the move of the pointers to the stop point wait until the
+release port has taken every release of the walk.
 
 Once the walk has stopped, the tail and next sequence number are the stop
 point, and the durable and applied pointers name it as well. A power failure
@@ -830,7 +844,8 @@ The error log is a FIFO of 16 entries. Software reads the oldest entry in
 ERRLOG_HEAD0 and ERRLOG_HEAD1 and removes it with ERRLOG_POP. Each new entry
 sets IRQ bit 1. When the log is full a new entry is dropped, and
 ERRLOG_STATUS.OVERFLOW and IRQ bit 2 are set. An entry is visible in
-ERRLOG_STATUS at most 16 cycles after its cause. For INVALID_DESC the cause is
+ERRLOG_STATUS at most 16 cycles after its cause. For REPLAY_STOP the cause is
+the report of the stop, after every ring read has returned. For INVALID_DESC the cause is
 the descriptor's turn at the intake, after the descriptors ahead of it have
 left, and for GC_ERROR it is the request's turn at the head of the GC request
 queue, after every earlier GC request has been sequenced. Errors that reach
