@@ -165,10 +165,11 @@ Flash command and completion
 Completions may come in any order. A COPY has tag ``{0, entry}``, where
 ``entry`` is its in-flight entry, a LOAD_P2L has tag 0x100 and an ERASE 0x101.
 At most one LOAD_P2L and one ERASE are outstanding at a time, and a COPY tag
-is used again only after its completion. A command is outstanding from its
-``fcmd`` transfer. A completion whose tag is not outstanding, including the
-tag of a COPY that has not yet been transferred, is logged (UNKNOWN_FTAG) and
-dropped. ``fcpl_ready`` can be low while the mover is busy. A COPY completion
+is used again only after its completion. A command is outstanding from the
+cycle after its ``fcmd`` transfer until its completion is taken. A completion
+whose tag is not outstanding, including the tag of a command that has not yet
+been transferred or that is transferred in the same cycle, is logged
+(UNKNOWN_FTAG) and dropped. ``fcpl_ready`` can be low while the mover is busy. A COPY completion
 with status ERASE_FAIL is handled as PROGRAM_FAIL, and a LOAD_P2L or ERASE
 completion with any status other than PASS is a failure of that command.
 
@@ -672,14 +673,17 @@ Offset       Name                 Access  Fields (reset value)
 0x128        CNT_READ_FAILS       RO      COPY completions that failed to read
 0x12C        CNT_RESCANS          RO      rescans
 0x130        CNT_STUCK            RO      superblocks made STUCK
-0x134        CNT_ERASES           RO      ERASE commands issued
+0x134        CNT_ERASES           RO      ERASE commands, as the flash port takes them
 0x138        CNT_ERASE_FAILS      RO      erases that failed
 0x13C        CNT_FREED            RO      superblocks taken from the free output
 0x140        CNT_GLITCHES         RO      power_fail_n lows shorter than DEBOUNCE
 ===========  ===================  ======  =================================================
 
 The counters are 32 bits, wrap, and clear on CTRL.CLEAR_COUNTERS. They read 0
-in the cycle after the clear and count the events from that cycle on. An event
+in the cycle after the clear and count the events from that cycle on.
+CNT_COPIES counts each COPY, reissues included, at its ``fcmd`` transfer.
+CNT_ERASES counts an ERASE when the erase control hands it to the flash port,
+which is before its ``fcmd`` transfer while ``fcmd_ready`` is low. An event
 in the same cycle as a write of 1 to its IRQ_STATUS bit leaves the bit set. A
 write of HEAD_SEQ_HI or FLOOR_HI takes effect in the following cycle, and
 STATUS.FLOORS_OK shows the last floor written within 4 cycles. A COPY_RETRY

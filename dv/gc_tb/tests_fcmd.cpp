@@ -17,6 +17,11 @@ const char* op_name(uint8_t op) { return op == kCopy ? "COPY" : op == kErase ? "
 // Counter of commands issued, where the op has one
 int counter_of(uint8_t op) { return op == kCopy ? reg::kCntCopies : op == kErase ? reg::kCntErases : -1; }
 
+// Count expected while a command waits at fcmd
+// CNT_COPIES counts a COPY at its fcmd transfer, and CNT_ERASES counts an
+// ERASE when the erase control hands it to the flash port, before that.
+uint32_t counted_while_held(uint8_t op, size_t issued) { return (uint32_t)issued + (op == kErase ? 1u : 0u); }
+
 bool offered(Env& env, uint8_t op) { return env.top->fcmd_valid && env.top->fcmd_op == op; }
 
 // First real completion of a tag taken after a cycle
@@ -52,7 +57,7 @@ bool send_stray(Env& env, PortLog& log, uint8_t op, HeldCommand* held) {
   size_t issued = log.count(op);
   int counter = counter_of(op);
   if (counter >= 0)
-    env.apb_expect((uint16_t)counter, (uint32_t)issued, ~0u, "issue counter while the command waits at fcmd");
+    env.apb_expect((uint16_t)counter, counted_while_held(op, issued), ~0u, "issue counter while the command waits at fcmd");
 
   // Send a PASS completion with the held tag
   size_t before = log.completions.size();
@@ -71,7 +76,7 @@ bool send_stray(Env& env, PortLog& log, uint8_t op, HeldCommand* held) {
   // Hold on for a while, then check the counter again
   env.step(400);
   if (counter >= 0)
-    env.apb_expect((uint16_t)counter, (uint32_t)issued, ~0u, "issue counter after the stray completion");
+    env.apb_expect((uint16_t)counter, counted_while_held(op, issued), ~0u, "issue counter after the stray completion");
   return env.ok();
 }
 
