@@ -11,7 +11,8 @@ host reads that release 1.0.1 fixes. AWC-R1 to AWC-R7 come from the same
 kind of review of the two changes of release 1.0.2, which end host reads at
 the freeze and keep the GC port closed until the journal has started.
 AWC-R8 was found by the summary-offer proof once it no longer assumed where
-a replay leaves the ring. Each
+a replay leaves the ring. AWC-R9 to AWC-R15 were found by tests written from
+the specification at the ports, and are fixed in release 1.0.3. Each
 row gives the failing case, its
 severity, the fix now in the design or the reason for none, and the test or
 run that covers it. A test named here is a top-level test of ``dv/tb`` unless another folder is
@@ -299,3 +300,73 @@ given.
        so it first shows the ring after the start.
      - ``power_reserve_late`` (a GC request waiting through the replay);
        summary-offer proof, task ``replay``
+   * - AWC-R9
+     - A COMMIT with one or two mapped MUs, a GC record or a RELEASE record
+       is finished while its last releases wait in the release arbiter's
+       two-entry output stage with ``rel_ready`` low. The applied pointer
+       passes the record, firmware checkpoints it, and after a cut the
+       replay from that head never releases those PPAs.
+     - data corruption
+     - The arbiter counts, per source, the releases still in its output
+       stage. The apply engine's COMMIT and GC steps, replay's good stop and
+       the journal writer's RELEASE-record hold end only when their count is
+       0. A finished RELEASE record whose releases still wait holds the
+       pointer from registers of its own, so its completion does not wait.
+     - ``ports_applied_pointer``, ``ports_applied_pointer_cut``; release
+       arbiter, apply and journal checkers
+   * - AWC-R10
+     - The prefetch of a write gets an AXI error response. The block sets
+       FATAL but still sequences, completes and applies the write, and
+       releases the failed beat's data as the overwritten PPA.
+     - data corruption
+     - From STATUS.FATAL the commit sequencer offers no record, the journal
+       writer makes none durable, and the journal writer, apply engine and
+       L2P reader issue no new AW or AR.
+     - ``ports_prefetch_read_error``, ``ports_quiesce_read_error``;
+       top-level checker
+   * - AWC-R11
+     - After a fatal journal write error, a power failure raises
+       ``quiesce_done`` in a moment with nothing outstanding between two
+       transactions that the journal writer and the apply engine still had
+       queued. AXI writes follow ``quiesce_done``.
+     - data corruption
+     - The journal writer, apply engine and L2P reader each report when they
+       have stopped issuing, and ``quiesce_done`` after a fatal error waits
+       for all three and for nothing outstanding.
+     - ``ports_quiesce_write_error``; top-level checker (no AXI request
+       after ``quiesce_done``)
+   * - AWC-R12
+     - A replay ring read returns an error on a beat that the walk drops and
+       reads again, for a RELEASE record's second pass or a stale slot. The
+       error is lost, the walk ends normally and the ring is zeroed.
+     - data corruption
+     - The walk keeps every ring read error response of the run, used or
+       not, and takes its fatal stop at once. The stop is reported once
+       every ring read has returned, and nothing is zeroed.
+     - ``replay_ring_error``; replay unit test ``ring_dropped_error``;
+       replay checker
+   * - AWC-R13
+     - With 64 slots in use the intake still takes a write, and the read
+       behind it waits thousands of cycles after its handshake for that
+       write's slot.
+     - bound missed
+     - A valid write claims its slot and rows at its handshake, and
+       ``desc_ready`` is low for a write while no slot or rows remain
+       unclaimed.
+     - ``ports_intake_full``, ``ports_intake_stream``; intake checker
+   * - AWC-R14
+     - An error response on replay's L2P read sets FATAL and stops the walk
+       but is not logged as AXI_READ_ERROR.
+     - specification gap
+     - The CSR block logs replay's table read errors as AXI_READ_ERROR with
+       host tag 0.
+     - ``replay_l2p_error``; CSR checker
+   * - AWC-R15
+     - With DEBOUNCE 255 and a slow memory within the stated limits,
+       ``quiesce_done`` comes 4,212 to 4,238 cycles after ``power_fail_n``
+       falls, against a bound counted from the fall.
+     - specification gap
+     - The bound is counted from the take edge, where it holds for every
+       DEBOUNCE value, and the checker asserts it there while the memory
+       keeps the stated limits.
+     - ``power_quiesce_take``; power-loss controller checker

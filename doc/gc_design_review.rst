@@ -14,7 +14,8 @@ The erase-safety protocol was then model-checked in Murphi against one shard
 (``dv/protocol/bza_gc_erase.m``, see its README). Rows M-1 to M-5 are what
 that model found beyond the review. Each counterexample is a directed test.
 Row GC-6 was found later, with the four-shard system test.
-Row GC-7 was found later by a bounded proof of the mover.
+Row GC-7 was found later by a bounded proof of the mover, and GC-8 by a test
+written from the specification at the ports.
 
 ==== ==================================================== ======== ====================================================== ================================
 Id   Failing case                                         Severity Fix                                                    Covered by
@@ -74,6 +75,11 @@ GC-7 A completion or remap answer with no command or      high     The mover jud
      destination was taken as the COPY's completion, and
      a remap was sent for a destination that was never
      programmed.
+GC-8 A COPY, LOAD_P2L or ERASE waits in the flash port's  high     The flash port tells the mover of each COPY's ``fcmd`` ``gc_fcmd_copy``,
+     command stage with ``fcmd_ready`` low, and a                  transfer, and marks a LOAD_P2L or ERASE as sent only   ``gc_fcmd_load``,
+     completion with its tag arrives. It was taken as              at its transfer. A completion before it is logged      ``gc_fcmd_erase``; flash
+     the command's own, and a remap was sent for a copy            UNKNOWN_FTAG and dropped.                              port and mover checkers,
+     that the flash never took.                                                                                           ``bza_gc_move strays`` proof
 ==== ==================================================== ======== ====================================================== ================================
 
 Three more cases came out of the block's own tests and are fixed in the

@@ -80,12 +80,14 @@ completion with status INVALID. ``desc_ready`` is low until the journal has
 started (see Journal start), while CTRL.INTAKE_EN is 0, while the ring lacks
 room for the summary reserve, while the block is fatal, after a power failure
 has been taken, and in reset. Descriptors are taken in order. Every valid
-write descriptor claims a slot and its shadow rows at its handshake, so
-``desc_ready`` is also low while 64 valid writes have been taken whose slots
-are not yet free, and while the free shadow rows (ROWS_FREE) are fewer than
-the rows still owed to the writes taken plus 8, the rows of a whole chunk.
-Reads are held with the writes, and no descriptor that has been taken waits
-behind a write that lacks a slot or rows.
+write descriptor claims a slot and its shadow rows at its handshake. While a
+valid write is offered, ``desc_ready`` is also low while 64 valid writes have
+been taken whose slots are not yet free, and while the free shadow rows
+(ROWS_FREE) are fewer than the rows still owed to the writes taken plus 8, the
+rows of a whole chunk. ``desc_ready`` therefore depends on the offered
+descriptor. Reads and invalid descriptors are still taken while the slot table
+is full, and no descriptor that has been taken waits behind a write that lacks
+a slot or rows.
 
 The host tag is opaque to the block. Tags of commands in flight need not be
 unique.
@@ -523,7 +525,7 @@ Two GC remaps of one LPN                            applied in sequence order; t
 Out-of-order program completions                    counted per command; order has no effect
 Full journal ring                                   records wait for space; descriptors keep being
                                                     taken until slots run out
-Full slot table or shadow rows                      the intake holds ``desc_ready`` low
+Full slot table or shadow rows                      the intake holds ``desc_ready`` low for a write
 ==================================================  =================================================
 
 While one read is stepped aside on a DURABLE or APPLYING range, a read of a

@@ -131,9 +131,10 @@ module bza_intake (
 
   // Claim slots and rows at the port
   // A valid write counts against the slots and rows from its handshake, not
-  // from its allocation. A descriptor is taken only while one more write of a
-  // whole chunk would still fit, so nothing taken waits behind a write that
-  // has no slot or rows.
+  // from its allocation. A valid write is taken only while one more write of
+  // a whole chunk would still fit, so nothing taken waits behind a write that
+  // has no slot or rows. Reads and refused descriptors need neither and are
+  // still taken while the table is full.
   reg [CLAIM_W-1:0] write_claims;
   reg [OWED_W-1:0] rows_owed;
   wire slot_room = (write_claims < CLAIM_LIMIT);
@@ -147,7 +148,8 @@ module bza_intake (
   // the reserve, and intake stays closed until firmware moves the head, so
   // the next summary always fits.
   wire accept_en = cr_intake_en && !cr_fatal && !pw_freeze && cs_reserve_ok && cs_journal_open;
-  wire intake_open = accept_en && slot_room && row_room;
+  wire desc_claims = (desc_opcode == BZA_OP_WRITE) && !desc_invalid;
+  wire intake_open = accept_en && (!desc_claims || (slot_room && row_room));
   wire queue_ready;
   wire head_valid;
   wire head_take;
@@ -177,7 +179,7 @@ module bza_intake (
 
   // Count claims
   wire desc_fire = desc_valid && desc_ready;
-  wire write_take = desc_fire && (desc_opcode == BZA_OP_WRITE) && !desc_invalid;
+  wire write_take = desc_fire && desc_claims;
   wire [CLAIM_W-1:0] claims_gain = {{(CLAIM_W - 1) {1'b0}}, write_take};
   wire [CLAIM_W-1:0] claims_loss = {{(CLAIM_W - 1) {1'b0}}, ap_slot_free_valid} +
       {{(CLAIM_W - 1) {1'b0}}, jw_slot_free_valid};

@@ -3,7 +3,10 @@
 module bza_intake_chk (
     clk,
     rst_n,
+    desc_valid,
     desc_ready,
+    desc_opcode,
+    desc_invalid,
     cr_intake_en,
     cr_fatal,
     pw_freeze,
@@ -47,6 +50,7 @@ module bza_intake_chk (
 );
 
   `include "bza_params.vh"
+  `include "bza_defs.vh"
 
   // Two queue entries and the command stage hold writes
   localparam integer CLAIM_W = $clog2(BZA_SLOTS + 1);
@@ -54,7 +58,10 @@ module bza_intake_chk (
 
   input logic clk;
   input logic rst_n;
+  input logic desc_valid;
   input logic desc_ready;
+  input logic desc_opcode;
+  input logic desc_invalid;
   input logic cr_intake_en;
   input logic cr_fatal;
   input logic pw_freeze;
@@ -168,11 +175,12 @@ module bza_intake_chk (
   // Claims of held writes
   open_only_with_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      desc_ready |-> int'(write_claims) < BZA_SLOTS &&
+      desc_valid && desc_ready && (desc_opcode == BZA_OP_WRITE) && !desc_invalid |->
+      int'(write_claims) < BZA_SLOTS &&
       int'(sm_rows_free) >= int'(rows_owed) + BZA_GROUPS)
   else
     $error(
-        "descriptor accepted with %0d writes claimed and %0d rows free for %0d owed",
+        "write accepted with %0d writes claimed and %0d rows free for %0d owed",
         write_claims,
         sm_rows_free,
         rows_owed

@@ -457,8 +457,9 @@ module bza_l2p_read_chk (
     end
   end
 
+  // A fatal error stops new table reads, so their work waits for reset
   ar_gap_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_late || ar_gap <= AR_WAIT + 1)
+  assert property (@(posedge clk) disable iff (!rst_n) ar_late || cr_fatal || ar_gap <= AR_WAIT + 1)
   else $error("read AR work waited %0d cycles", ar_gap);
 
   unlock_gap_bound :
