@@ -84,6 +84,12 @@ endif
 ifeq ($(DESIGN_NAME),bza_rr_ldpc)
 export CORE_UTILIZATION = 25
 export MACRO_COLUMNS_FACING = 1
+
+# Repair hold into the posterior register files with margin
+# Their write-data pins need about 300 ps of hold behind a deep clock tree,
+# and without a margin the router's detours left up to 50 ps of hold short
+# at the fast corner after the repair.
+export HOLD_SLACK_MARGIN = 60
 endif
 
 # Stop the router after 20 passes
