@@ -217,10 +217,12 @@ int main(int argc, char** argv) {
     d->eval();
     if (d->desc_ready && !enabled) fail("descriptor accepted while disabled", 0);
 
-    // Take a descriptor only while one more write finds a slot and rows
-    if (d->desc_ready && !slot_room) fail("descriptor accepted with every slot claimed", claims);
-    if (d->desc_ready && !row_room) fail("descriptor accepted without rows for another write", rows_free);
-    if (!d->desc_ready && enabled && slot_room && row_room && order.size() <= 1) {
+    // Take a valid write only while one more write finds a slot and rows
+    // Reads and invalid descriptors claim neither and are taken regardless.
+    const bool claims_slot = offering && offer.write();
+    if (d->desc_ready && claims_slot && !slot_room) fail("write accepted with every slot claimed", claims);
+    if (d->desc_ready && claims_slot && !row_room) fail("write accepted without rows for another write", rows_free);
+    if (offering && !d->desc_ready && enabled && (!claims_slot || (slot_room && row_room)) && order.size() <= 1) {
       fail("descriptor refused with room for it", claims);
     }
     if (!slot_room) ++n_slots_full;
