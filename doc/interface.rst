@@ -626,14 +626,13 @@ edge after its valid rises, returns the response of every write within 110
 cycles of the write's last data beat and the last data beat of every read
 within 110 cycles of its address, whatever ``cpl_ready`` does.
 
-.. measured figures
-
 With DEBOUNCE 255, 16 chained GC records in the backlog and 64 ready 32-MU
 writes, a memory at those limits (every transfer on the second edge, answers
-after 108 cycles) ended the sequence 4,212 to 4,238 cycles after
-``power_fail_n`` fell, that is within about 3,980 cycles of the take edge, and
-the DRAM model at 100 cycles with 25% backpressure within 3,943 cycles of the
-fall.
+after 108 cycles) ended the sequence 3,960 to 3,962 cycles after the take edge
+(4,216 to 4,218 after ``power_fail_n`` fell), and 3,944 to 3,965 with DEBOUNCE
+32. The DRAM model at 100 cycles with 25% backpressure ended it within 3,828
+cycles of the fall with DEBOUNCE 255 and 3,600 with DEBOUNCE 32 (test
+``power_quiesce_take`` of ``make test``).
 
 While a replay runs, ``quiesce_done`` rises once every outstanding
 transaction has finished, because no record can become durable. After a
