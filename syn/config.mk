@@ -84,12 +84,17 @@ endif
 ifeq ($(DESIGN_NAME),bza_rr_ldpc)
 export CORE_UTILIZATION = 25
 export MACRO_COLUMNS_FACING = 1
+endif
 
-# Repair hold into the posterior register files with margin
-# Their write-data pins need about 300 ps of hold behind a deep clock tree,
-# and without a margin the router's detours left up to 50 ps of hold short
-# at the fast corner after the repair.
-export HOLD_SLACK_MARGIN = 60
+# Give the hold repair more buffers where it ran out
+# The decoder and the journal writer have the most input and register-file
+# paths to repair, and at the default limit their layouts kept up to 72 ps of
+# hold short at the fast corner.
+HOLD_BUFFER_UNITS = bza_journal_wr bza_rr_ldpc
+ifneq ($(filter $(DESIGN_NAME),$(HOLD_BUFFER_UNITS)),)
+export HOLD_BUFFER_PERCENT = 45
+export PRE_CTS_TCL = $(PROJECT_DIR)/syn/hold_buffers.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PROJECT_DIR)/syn/hold_buffers.tcl
 endif
 
 # Stop the router after 20 passes
