@@ -39,11 +39,15 @@ set_load 4 [all_outputs]
 # every register with an asynchronous reset hold and all of them leave reset
 # on the same edge. It also gates several ready outputs. The integrator drives
 # it from a reset synchronizer flop on clk through buffers only, so it is
-# budgeted 300 ps after the edge instead of a quarter period. The rest of the
-# cycle covers the block's own reset tree, which reaches every register.
+# budgeted 300 ps after the edge instead of a quarter period, and the rest of
+# the cycle covers the block's own reset tree, which reaches every register.
+# That flop hangs on a clock tree as deep as the block's own, so rst_n cannot
+# change before 200 ps. With the 50 ps of the other inputs the hold repair
+# spent its whole buffer budget on the removal checks of the reset tree.
 set reset_port [get_ports -quiet rst_n]
 if {[llength $reset_port] > 0} {
   set_input_delay -clock clk -max 300 $reset_port
+  set_input_delay -clock clk -min 200 $reset_port
 }
 
 # Cut the power-fail input
