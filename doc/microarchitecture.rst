@@ -116,13 +116,13 @@ Register          Contents
                   still to pop
 ================  ==============================================================
 
-Besides the conditions that close the descriptor port, ``desc_ready`` needs
-``write_claims`` below 64 and ``sm_rows_free`` at least ``rows_owed`` plus 8.
-One more write of any size then still finds a slot and its rows, so no write
-held in the intake waits for either, and neither does a descriptor behind it.
-Reads are counted by neither register, but they are refused with writes while
-the claims are at 64, because their opcode is not looked at before the
-handshake. Rows return to the free list before their slot is freed, and 512
+Besides the conditions that close the descriptor port, ``desc_ready`` for a
+valid write needs ``write_claims`` below 64 and ``sm_rows_free`` at least
+``rows_owed`` plus 8. One more write of any size then still finds a slot and
+its rows, so no write held in the intake waits for either, and neither does a
+descriptor behind it. Reads and invalid descriptors are counted by neither
+register and are taken while the claims are at 64, so ``desc_ready`` depends
+on the offered opcode, count and LPN through the port's own checks. Rows return to the free list before their slot is freed, and 512
 rows are 8 for each of the 64 slots, so in this configuration the rows never
 close the intake while a slot is unclaimed. A held write can still wait for
 room in the completion queue (see Commit sequencer and journal writer) while
@@ -290,10 +290,14 @@ aborted slots and GC requests are marked journaled when their record is
 sequenced (``cs_pt_retire_take``, ``cs_pt_rollback_take``). Once a RELEASE
 record is durable, ``bza_jw_release`` releases its PPAs on ``jw_rel_*``, pops
 the retire entries, frees an aborted slot's rows and slot and posts its
-PROGRAM_FAIL completion. The job leaves its queue only after the port has
-taken its last release, because the queue head is the hold
-(``jw_rel_hold``) that keeps the applied pointer at the record. The slot free
-and the completion wait for the same point. At most four RELEASE records can wait for their
+PROGRAM_FAIL completion. The queue head is the hold (``jw_rel_hold``) that
+keeps the applied pointer at the record. When a job finishes while the
+release arbiter still holds some of its releases in its output stage, its
+sequence number and start offset move into the linger registers, which hold
+the pointer until the arbiter's count for the journal writer is 0. The oldest
+such record is kept, so the hold always names the oldest record with a
+release not yet taken, and the slot free and the completion do not wait for
+the port. At most four RELEASE records can wait for their
 releases, and while they wait the journal writer starts no further record.
 RELEASE records never enter the apply queue or the backlog.
 

@@ -1,10 +1,10 @@
 # Bzura-AWC, Bzura-GC and Bzura-RR
 
 This repository holds three blocks of an enterprise SSD controller. Bzura-AWC,
-the flash translation layer's atomic write controller, is at release 1.0.2.
+the flash translation layer's atomic write controller, is at release 1.0.3.
 Bzura-GC, the drive's garbage collector, is its first companion block, at
-release 1.0.1, and Bzura-RR, the NAND read-retry and soft-decoding path with
-its LDPC decoder, is the second, at release 1.0. Each companion block is
+release 1.0.2, and Bzura-RR, the NAND read-retry and soft-decoding path with
+its LDPC decoder, is the second, at release 1.0.1. Each companion block is
 described in its own section below. The release notes are near the end.
 
 Bzura-AWC is a power-fail-safe atomic write controller for one LBA shard of an
@@ -111,11 +111,14 @@ listed in `tools/README.rst`.
 | 32-entry commit rate | 1 per 160 cycles | 160.0 cycles per command | `make test` (`target_32`) |
 | Last program completion to completion posted | 300 cycles | 130 cycles worst | `make test` (`target_latency`) |
 | `power_fail_n` to `quiesce_done`, 64 slots of 32 entries | 4,096 cycles | 2,180 cycles worst of five mixes | `make test` (`power_quiesce_bound`) |
-| Same-range stream of 32-entry commands | reported only | 181.4 cycles per command | `make test` (`target_same_range`) |
+| Same, with 16 chained GC records held by APPLY_PAUSE and DEBOUNCE 255 | 4,096 cycles | 3,828 cycles (3,600 at DEBOUNCE 32) | `make test` (`power_quiesce_take`) |
+| Take edge to `quiesce_done`, memory at the specification's limits | 4,096 cycles (the specification's bound) | 3,965 cycles worst, DEBOUNCE 255 and 32 | `make test` (`power_quiesce_take`) |
+| Same-range stream of 32-entry commands | reported only | 182.6 cycles per command | `make test` (`target_same_range`) |
 | Read of a clear range while a read is stepped aside | 300 cycles (the specification's bound) | 138 cycles worst | `make test` (`read_step_aside`) |
 | Read of a clear range behind writes waiting for PPAs | 300 cycles (the specification's bound) | 163 cycles worst | `make test` (`read_behind_grant_wait`) |
+| Read of a clear range with 64 writes claimed | 300 cycles (the specification's bound) | 204 cycles worst of 163 reads | `make test` (`ports_intake_stream`) |
 | Power-cut campaign | 2,000 cut points, no mismatch | 2,000 cut points, no mismatch | `make test` (`power_cut_campaign`) |
-| Worst setup slack, ideal clocks, ASAP7 slow corner, full size | 0 ps or more at 2,350 ps | +44.3 ps, 230,614 cells (layout estimate: met with 41 ps to spare) | `make synth` (`synth-awc`) |
+| Worst setup slack, ideal clocks, ASAP7 slow corner, full size | 0 ps or more at 2,350 ps, 50 ps uncertainty | +18.3 ps, 230,467 cells (layout estimate: met with 47 ps to spare) | `make synth` (`synth-awc`) |
 | Layouts with every net routed and no router DRC violation | every unit | 15 of 15 (0 unrouted nets, 0 violations) | `make pnr` |
 | Worst setup slack over the layouts, WC corner | 0 ps or more at 2,350 ps | +56.1 ps (`bza_l2p_read`), total negative slack 0 | `make pnr` |
 | Worst hold slack over the layouts, WC corner | 0 ps or more | +15.2 ps (`bza_cpl_arb`), total negative slack 0 | `make pnr` |
@@ -133,7 +136,7 @@ latencies of 200 to 2,000 cycles, 100 cycles of DRAM latency and 25% random
 AXI backpressure. The synthesis figure moves by about 150 ps from run to run,
 because the tool re-picks cells for any change of the source text.
 
-The synthesized netlist of release 1.0.2 passes `smoke` and `random_mix`
+The synthesized netlist of release 1.0.3 passes `smoke` and `random_mix`
 (seed 101) in the simulator with the platform's cell models, and it leaves
 reset from unknown state with all 17 valid, ready, `quiesce_done`, `irq`,
 `pready` and `pslverr` outputs known (`make gls`).
@@ -177,13 +180,31 @@ set by module parameters, so the shipped build keeps its full sizes:
 
 A layout passes when every net is routed with no router DRC violation, setup
 and hold slack are not negative at the slow (WC) and fast (BC) corners at
-2,350 ps with separate minimum and maximum delays on every port, and the
-equivalence check proves the routed netlist. Paths between units are not
-timed as one layout. Each unit's ports are budgeted a quarter of the period
-outside the unit, as the SDC states. `syn/pnr_report.py` prints the tables
-below from the flow's reports. Slack is in ps. Total negative slack was 0,
-unrouted nets 0 and router DRC violations 0 in every layout, and every routed
-netlist was proved equivalent.
+2,350 ps, and the equivalence check proves the routed netlist. The SDC
+(`syn/bza.sdc`) gives every port separate minimum and maximum delays. Inputs
+arrive 590 ps after the edge at the latest and 50 ps at the earliest, and
+outputs are due 590 ps before the next edge and must hold for 50 ps after the
+edge, which is what every input assumes of its driver. The clock has 50 ps of
+setup and 20 ps of hold uncertainty for jitter and for the variation between
+the clock trees of units laid out apart. `rst_n` is timed like a data input,
+between 200 ps and 300 ps after the edge, so the recovery and removal checks
+of every register with an asynchronous reset are part of the setup and hold
+figures below. `syn/pnr_report.py` prints the tables below from the flow's reports.
+Slack is in ps. Total negative slack was 0, unrouted nets 0 and router DRC
+violations 0 in every layout, and every routed netlist was proved equivalent.
+
+Paths between units are not timed as one layout. When you integrate a block,
+you still time these at chip level:
+
+* the path from your reset synchronizer flop on `clk` to `rst_n`, which must
+  change between 200 ps and 300 ps after the edge at the clock root, so that
+  every register leaves reset on the same edge;
+* the paths between the units and to the block's neighbours, against the
+  port budgets above;
+* the skew between the clock trees of the units and of the neighbours,
+  beyond the 50 ps and 20 ps of uncertainty;
+* `power_fail_n`, which is asynchronous and enters a two-flop synchronizer,
+  so its path is cut.
 
 Bzura-AWC:
 
@@ -323,7 +344,7 @@ through `sw/bza_gc_regs.h`.
 | Line and branch coverage of the collector's RTL | 90% each, every plan cover point reached | 100.0% lines, 99.9% branches, 5 unreachable points excluded with reasons, 9 of 9 cover points | `make coverage` |
 | Mutants killed | 30 rows, at most two waived | 29 of 30 killed, 1 proved equivalent and waived (m60) | `make mutants` |
 | Formal proofs at 8 superblocks, 8 in-flight entries, 2 active shards | table counts, erase rule, in-flight entries, freeze, progress | table counts, the erase rule, in-flight entries, the freeze, ERASE within 64 cycles of the fence acknowledge, FREE_FIFO_FULL drops and their log entries, the table taking each erase-control request within 23 waiting cycles, the head's bound to its count read (59 cycles with a nearly idle table, 227 under any load), and the mover's verdict on strays taken at their arrival proved unbounded; 18 tasks | `make formal` |
-| Worst setup slack, ideal clocks, ASAP7 slow corner, full size | 0 ps or more at 2,350 ps | +49.7 ps, total negative slack 0, 96,718 cells (layout estimate: met with 86 ps to spare) | `make synth` (`synth-gc`) |
+| Worst setup slack, ideal clocks, ASAP7 slow corner, full size | 0 ps or more at 2,350 ps, 50 ps uncertainty | +4.1 ps, total negative slack 0, 97,205 cells (layout estimate: met with 26 ps to spare) | `make synth` (`synth-gc`) |
 | Layouts with every net routed and no router DRC violation | every unit | 8 of 8 at full size (0 unrouted nets, 0 violations), 6 of them laid out again for 1.0.1 | `make pnr` |
 | Worst setup slack over the layouts, WC corner | 0 ps or more at 2,350 ps | +114.9 ps (`bza_gc_erase`), total negative slack 0 | `make pnr` |
 | Worst hold slack over the layouts, WC corner | 0 ps or more | +4.5 ps (`bza_gc_select`, release 1.0 layout), total negative slack 0 | `make pnr` |
@@ -419,7 +440,7 @@ rule of the code that the specification states.
 | Hard decoding, 1 read, 10 iterations, 0.4% raw bit error rate | at most 1 in 100 uncorrected over 2,000 codewords | 12 of 2,000 (0.6%) at a measured 0.401% | `make test-rr-long` (`rr_rate_hard`) |
 | Soft decoding, 7 reads, 20 iterations, center read at 0.7% | at most 1 in 100 uncorrected over 2,000 codewords | 0 of 2,000 (0.0%) at a measured 0.700% | `make test-rr-long` (`rr_rate_soft`) |
 | Every decode bit exact with the reference model, no miscorrection | all tests | 38 of 38 top-level runs pass (40 of 40 harness cover points) with every decode compared with the model (decoded bits, iterations, and the syndrome weight through the best step it selects), no data corruption; the decoder's unit test compares 8 cases decode by decode | `make test` |
-| Worst setup slack, ideal clocks, ASAP7 slow corner, full size | 0 ps or more at 2,350 ps | +74.7 ps, total negative slack 0, about 127,000 cells (layout estimate: met with 3 ps to spare) | `make synth` (`synth-rr`) |
+| Worst setup slack, ideal clocks, ASAP7 slow corner, full size | 0 ps or more at 2,350 ps, 50 ps uncertainty | +61.6 ps, total negative slack 0, 126,381 cells (layout estimate: met with 31 ps to spare) | `make synth` (`synth-rr`) |
 | Layouts with every net routed and no router DRC violation | every unit | 9 of 9 at full size (0 unrouted nets, 0 violations) | `make pnr` |
 | Worst setup and hold slack over the layouts, WC corner | 0 ps or more at 2,350 ps | setup +75.1 ps (`bza_rr_sense`), hold +16.6 ps (`bza_rr_ldpc_lane`) | `make pnr` |
 | Worst setup and hold slack over the layouts, BC corner | 0 ps or more at 2,350 ps | setup +765.3 ps (`bza_rr_sense`), hold +3.1 ps (`bza_rr_ldpc`) | `make pnr` |
@@ -437,6 +458,91 @@ correction runs print the raw bit error rate that they actually ran at. The
 synthesis figure moves by tens of picoseconds from run to run.
 
 ## Release notes
+
+### Bzura-AWC 1.0.3
+
+This release fixes faults that tests written from the specification found at
+the ports. They are AWC-R9 to AWC-R15 in the design review, and the first two
+could lose track of a PPA or release one that the L2P table never held.
+
+* The applied pointer passed a record as soon as its releases had reached the
+  release arbiter, whose output stage can still hold two of them. A
+  checkpoint taken there could pass a record whose last releases a power cut
+  then lost. The arbiter now counts the releases of each source in its output
+  stage, and the apply engine's COMMIT and GC steps, the journal writer's
+  RELEASE-record hold and replay's good stop end only once the port has taken
+  them. A PROGRAM_FAIL completion still does not wait for the release port,
+  because a finished RELEASE record keeps holding the pointer from registers
+  of its own.
+* After an AXI error response on a write's prefetch, the block set FATAL but
+  still sequenced, completed and applied the write and released the failed
+  beat's data as the overwritten PPA. From the cycle in which STATUS.FATAL is
+  set, no record is now sequenced or made durable, and the journal writer, the
+  apply engine and the L2P reader issue no new AW or AR.
+* After a fatal error and a power failure, `quiesce_done` could rise in a
+  moment with nothing outstanding between two transactions that were still
+  queued, and AXI writes followed it. It now waits until those three units
+  report that they have stopped and nothing is outstanding.
+* An error response on a replay ring read was lost when the walk dropped the
+  beat and read it again. The walk now keeps every ring read error of the
+  run, applies no further record and stops with reason 6, FATAL rises at
+  once, and nothing is zeroed. Replay's L2P read errors are now also logged as
+  AXI_READ_ERROR.
+* The intake took up to three descriptors while the slot table was full, so a
+  read of a clear range could wait thousands of cycles after its handshake. A
+  valid write now claims its slot and shadow rows at its handshake, and
+  `desc_ready` is low for a write while none are left unclaimed. Reads and
+  invalid descriptors are still taken.
+* The quiesce bound is now stated from the take edge, where it holds for
+  every DEBOUNCE value, and the power-loss controller's checker asserts it
+  there while the memory keeps the stated limits.
+
+The specification also corrects sentences that the design contradicted and
+gives the rules a testbench writer had to guess: the readies in the first
+cycle after reset, the order of errors in the log, the counters' timing, the
+abort bound, the holding register, replay's flags and errors, the rule that
+reads the applied pointer as one value, GC tags, and a reset given to the
+block alone, which must be asserted synchronously to `clk`. The ports,
+registers and record formats are unchanged.
+
+The timing constraints of all three blocks changed with this release. They
+now time the release of `rst_n`, so that every register with an asynchronous
+reset leaves reset on the same edge, require every output to hold for 50 ps
+after the edge, which is what every input assumes of its driver, and carry
+50 ps of setup and 20 ps of hold uncertainty. Every unit of the three blocks
+was laid out again under them. The journal writer and the decoder needed a
+larger buffer budget for their hold repair (`syn/hold_buffers.tcl`).
+
+### Bzura-GC 1.0.2
+
+This release fixes GC-8 in the collector's design review. A COPY, LOAD_P2L or
+ERASE that waited in the flash port's command stage with `fcmd_ready` low was
+already taken as outstanding, so a completion with its tag that arrived in
+that time was taken as the command's own, and a remap was sent for a copy
+that the flash never took. The flash port now tells the mover of each COPY's
+`fcmd` transfer and marks a LOAD_P2L or ERASE as sent only at its transfer,
+and a completion before it is logged as UNKNOWN_FTAG and dropped. CNT_COPIES
+counts each COPY at its `fcmd` transfer. The known issue of this case is
+removed. The new tests are `gc_fcmd_copy`, `gc_fcmd_load` and
+`gc_fcmd_erase`, and the mover's strays proof now stands in for the flash
+port's command stage.
+
+The specification also says that `axi_rready` and `pready` are low in the
+first cycle after reset, which inputs are taken during the table's reset
+sweep, when CNT_ERASES counts, that the allocator may seal the GC open
+superblock while copies into it are in flight, when COPY_RETRY and
+MAX_INFLIGHT writes apply, and that a reset of the collector alone must be
+asserted synchronously to `clk`. The ports, registers and record formats are
+unchanged.
+
+### Bzura-RR 1.0.1
+
+The RTL of this release is that of 1.0. The specification now gives the code
+table of 417 entries, written by `dv/code/gen_code.py` together with the
+constant include, and states that the next command can be formed while the
+one before it waits on the port and that `rst_n` must be released, and for a
+reset of the block alone asserted, synchronously to `clk`. Its units were
+laid out again under the new constraints described in Bzura-AWC 1.0.3.
 
 ### Bzura-RR 1.0
 
@@ -678,10 +784,10 @@ since been replaced by those measured for 1.0.1.
 |---|---|
 | Bzura-AWC: the quiesce bound is not proved through the journal writer and the apply engine | the proof chain closes when replay was running at the take. In the normal mode the commit sequencer's summary offer and the L2P reader's lock release are now proved links, but the journal writer's link (build, write and retire every accepted record) and the apply engine's backlog with its cycles per record are still assumed. At reduced sizes, bounded model checking of the journal writer reached step 50 without a counterexample and k-induction failed at its first step. The apply engine's link has no harness. This was the last attempt. The power tests measure 2,180 cycles worst at full size against 4,096 |
 | Bzura-AWC: `bza_shadow_map` does not route clean at its full 512 rows | best of three macro placements was 1,830 router DRC violations at the register-file pins; it is laid out at 256 rows, where it routes clean |
-| Bzura-GC: synthesis margin after two attempts | the request was a layout estimate that meets 425 MHz with real margin, where 1.0 had 4 ps. The scanner's LPN to L2P address path has its own stage since 1.0.1, and the estimate of the final RTL of 1.0.1 is met with 86 ps to spare (`make synth-gc`, +49.7 ps with ideal clocks). Earlier runs of 1.0.1 gave 42 ps on the 64-bit compare of a release sequence number with the running maximum in `bza_gc_erase_seq`. A second attempt built that compare as a tree: it left the worst paths, but the estimate stayed at 41 ps on a 32-bit counter increment of the CSR block and a table stage, and an attempt that compared one stage early came out 83.7 ps short with ideal clocks. Neither was kept. The synthesis figure moves by tens of picoseconds from run to run |
+| Bzura-GC: synthesis margin after two attempts | the request was a layout estimate that meets 425 MHz with real margin, where 1.0 had 4 ps. The scanner's LPN to L2P address path has its own stage since 1.0.1. With the 50 ps of setup uncertainty that the constraints now carry, the estimate of release 1.0.2 is met with 26 ps to spare (`make synth-gc`, +4.1 ps with ideal clocks), on the 64-bit compare of a release sequence number with the running maximum in `bza_gc_erase_seq`. An earlier attempt built that compare as a tree: it left the worst paths, but the estimate stayed at 41 ps (without uncertainty) on a 32-bit counter increment of the CSR block and a table stage, and an attempt that compared one stage early came out 83.7 ps short with ideal clocks. Neither was kept. Every unit's own layout meets the slow corner with the uncertainty |
 | Bzura-GC: limits of the test with a real Bzura-AWC | the four-shard system test (`dv/sys_tb`) injects no AXI errors and no LOAD_P2L failures, does not cut power during replay and resets no shard alone. The one-shard test (`dv/gc_awc_tb`) still keeps shards 1 to 3 idle and takes collector destinations only from superblocks never used before in its run |
 | Bzura-GC: one branch and one checker cover property are not reached | `make coverage` reaches 1,157 of 1,158 branches and 77 of the 78 cover properties outside the plan. `c_deep_backlog` needs three single-event errors of the erase control or the CSR block within a few cycles while four other sources log back to back, and `gc_error_sources` lines up two. The settle timer's branch needs one count read of `bza_gc_erase_slot` to wait 64 cycles behind the erase control's other table requests. The longest wait seen is 12 cycles, and by count it stays under about 60, which is not proved |
 | Bzura-RR: the job bound is not proved as one chain | the proofs at Z = 4 close the command pick, the load, a drained read's end, the answer of each read and the wait of an end record, but not the decode length (asserted at 480 cycles an iteration plus 64 in every test) or the output latency (measured at 70 cycles against 100). The end-record bound holds while verdicts never come two cycles in a row, which the decode length gives. Two attempts were made |
-| Bzura-RR: thin synthesis margin | the full block meets 2,350 ps with +74.7 ps with ideal clocks, but the layout estimate of the whole block has only 3 ps to spare, on the sense buffer's intake head to its write-back bits (`make synth-rr`). Every unit's own layout meets the slow corner with at least +75.1 ps |
+| Bzura-RR: thin synthesis margin | the full block meets 2,350 ps with 50 ps of setup uncertainty at +61.6 ps with ideal clocks, and the layout estimate of the whole block has 31 ps to spare, on the sense buffer's intake head to its write-back bits (`make synth-rr`). Every unit's own layout meets the slow corner |
 | Bzura-RR: what the testbench does not check | a decode's verdict is not visible at the ports, so the order of two results is checked only where the ports bound both ends (a failed read, a job without reads, a decode's last beat and first data beat), and two successes whose data are both held have no checked order. HIST_DATA races with a job's update are tested on one entry (`rr_history_race`), not in the random tests. The decoder's forward and the count buffer's forward of the plan do not exist: a read of a pending column waits for its write, and a read-modify-write writes back in the cycle after its read, so the cover points are a stall and two read-modify-writes of one row back to back |
 | Bzura-GC and Bzura-AWC: a reset of a busy collector while a shard holds a remap request | a shard still answers a remap accepted before the collector's reset, and no register shows such remaps. If the new collector has meanwhile given that GC tag to a copy of an LPN of the same shard, the old answer is taken for the new copy's, its entry is freed early, and a LANDED answer whose new remap is then DROPPED can leave the victim STUCK. `sys_cuts 21` in the long list (`make system-long`) reproduces it with APPLY_PAUSE held across the reset and fails. A collector stopped with CTRL.ENABLE cleared that shows STATUS.IDLE has nothing outstanding, and in the 38 resets of busy collectors in the two system lists every old answer came before the new collector's first copy. A fix needs Bzura-AWC to show its unanswered GC requests in a register |
