@@ -87,10 +87,10 @@ export MACRO_COLUMNS_FACING = 1
 endif
 
 # Give the hold repair more buffers where it ran out
-# The decoder and the journal writer have the most input and register-file
-# paths to repair, and at the default limit their layouts kept up to 72 ps of
-# hold short at the fast corner.
-HOLD_BUFFER_UNITS = bza_journal_wr bza_rr_ldpc
+# The decoder, the journal writer and the apply engine have the most input
+# and register-file paths to repair, and at the default limit their layouts
+# kept up to 72 ps of hold short at the fast corner.
+HOLD_BUFFER_UNITS = bza_journal_wr bza_rr_ldpc bza_apply
 ifneq ($(filter $(DESIGN_NAME),$(HOLD_BUFFER_UNITS)),)
 export HOLD_BUFFER_PERCENT = 45
 export PRE_CTS_TCL = $(PROJECT_DIR)/syn/hold_buffers.tcl
