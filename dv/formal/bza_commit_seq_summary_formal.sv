@@ -315,11 +315,11 @@ module bza_commit_seq_summary_formal (
   end
 
   // Cycles that the summary waits with its conditions met
-  // The journal writer is idle and has seen no write error, and no normal
-  // record is held. The wait for the freeze to settle and the GC queue to
-  // empty is counted.
+  // The journal writer is idle, no write error or other fatal error has
+  // been seen, and no normal record is held. The wait for the freeze to
+  // settle and the GC queue to empty is counted.
   logic summary_taken;
-  wire summary_wait = pw_freeze && open_q && !jw_fatal && jw_idle && !summary_taken
+  wire summary_wait = pw_freeze && open_q && !jw_fatal && !cr_fatal && jw_idle && !summary_taken
       && !(cs_jw_valid && !summary_offer);
   logic [CNT_W-1:0] waited;
 
