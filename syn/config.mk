@@ -84,6 +84,11 @@ endif
 ifeq ($(DESIGN_NAME),bza_rr_ldpc)
 export CORE_UTILIZATION = 25
 export MACRO_COLUMNS_FACING = 1
+
+# Repair hold with a margin for the router's detours
+# The posterior register files need about 300 ps of hold at their write-data
+# pins. Repaired to 0 ps before routing, one of them ended 20 ps short.
+export HOLD_SLACK_MARGIN = 30
 endif
 
 # Give the hold repair more buffers where it ran out
