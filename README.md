@@ -120,16 +120,16 @@ listed in `tools/README.rst`.
 | Power-cut campaign | 2,000 cut points, no mismatch | 2,000 cut points, no mismatch | `make test` (`power_cut_campaign`) |
 | Worst setup slack, ideal clocks, ASAP7 slow corner, full size | 0 ps or more at 2,350 ps, 50 ps uncertainty | +18.3 ps, 230,467 cells (layout estimate: met with 47 ps to spare) | `make synth` (`synth-awc`) |
 | Layouts with every net routed and no router DRC violation | every unit | 15 of 15 (0 unrouted nets, 0 violations) | `make pnr` |
-| Worst setup slack over the layouts, WC corner | 0 ps or more at 2,350 ps | +56.1 ps (`bza_l2p_read`), total negative slack 0 | `make pnr` |
-| Worst hold slack over the layouts, WC corner | 0 ps or more | +15.2 ps (`bza_cpl_arb`), total negative slack 0 | `make pnr` |
-| Worst setup slack over the layouts, BC corner | 0 ps or more at 2,350 ps | +905.3 ps (`bza_apply`), total negative slack 0 | `make pnr` |
-| Worst hold slack over the layouts, BC corner | 0 ps or more | +8.8 ps (`bza_journal_wr`), total negative slack 0 | `make pnr` |
+| Worst setup slack over the layouts, WC corner | 0 ps or more at 2,350 ps, 50 ps uncertainty | +52.2 ps (`bza_l2p_read`), total negative slack 0 | `make pnr` |
+| Worst hold slack over the layouts, WC corner | 0 ps or more, 20 ps uncertainty | +6.8 ps (`bza_rel_arb`), total negative slack 0 | `make pnr` |
+| Worst setup slack over the layouts, BC corner | 0 ps or more at 2,350 ps, 50 ps uncertainty | +784.7 ps (`bza_apply`), total negative slack 0 | `make pnr` |
+| Worst hold slack over the layouts, BC corner | 0 ps or more, 20 ps uncertainty | +9.9 ps (`bza_axi_port`), total negative slack 0 | `make pnr` |
 | Routed netlists proved equal to their RTL | every layout | 15 of 15 | `make pnr` |
 | Synthesized netlist in the top-level harness | one test passes | `smoke` and `random_mix` (seed 101) pass | `make gls` |
 | Control outputs known after reset from unknown state | all | 17 of 17, in all 417 samples | `make gls` |
 | Line and branch coverage of Bzura-AWC's RTL | 90% each | 96.9% lines (2,660 of 2,744), 97.2% branches (2,085 of 2,146) | `make coverage` |
 | Mutants killed | every mutant, at most two waived | 47 of 49 killed, 2 proved equivalent and waived (m15, m16) | `make mutants` |
-| Formal proofs at 4 slots and 8 shadow entries | all four properties | window exclusion, read-lock safety and free-list uniqueness proved unbounded; the quiesce bound proved from the power-loss controller's end condition, through replay, the memory port, the apply window, the commit sequencer's summary offer and the L2P reader's lock release, with the journal writer and the apply engine's backlog assumed (see the known issues), and the summary offer also after a replay that stops anywhere in the ring; 23 tasks | `make formal` |
+| Formal proofs at 4 slots and 8 shadow entries | all four properties | window exclusion, read-lock safety and free-list uniqueness proved unbounded; the quiesce bound, counted from the take edge, proved from the power-loss controller's end condition, through replay, the memory port, the apply window, the commit sequencer's summary offer and the L2P reader's lock release, with the journal writer and the apply engine's backlog assumed (see the known issues), and the summary offer also after a replay that stops anywhere in the ring; 23 tasks | `make formal` |
 
 The rates are measured on random non-overlapping ranges with program
 latencies of 200 to 2,000 cycles, 100 cycles of DRAM latency and 25% random
@@ -155,9 +155,8 @@ as in `make synth`. They are placed in columns by `syn/macro_columns.tcl`,
 each column snapped to the M5 track grid so that no track runs along the
 macros' pin edge, which otherwise left the collector's table and erase
 control with over 2,000 router DRC violations each. The run needs `FLOW_HOME` to point at
-the flow folder of OpenROAD-flow-scripts and runs outside CI. Its last run
-took 44 minutes on four cores, two layouts at a time, while other work shared
-the machine. `syn/units.mk` lists the units and the reduced sizes, which are
+the flow folder of OpenROAD-flow-scripts and runs outside CI.
+`syn/units.mk` lists the units and the reduced sizes, which are
 set by module parameters, so the shipped build keeps its full sizes:
 
 * `bza_range_lock` is laid out with 32 slots (64 synthesize to about 47,800
@@ -210,68 +209,66 @@ Bzura-AWC:
 
 | Unit | Size | Cells | Macros | Area (um2) | Util. | WC setup | WC hold | BC setup | BC hold |
 |---|---|---|---|---|---|---|---|---|---|
-| `bza_ap_history` | full | 36,960 | 0 | 5,276 | 43.6% | +1110.0 | +57.4 | +1471.0 | +26.9 |
-| `bza_shadow_map` | 256 rows | 38,670 | 12 | 8,606 | 30.6% | +510.0 | +74.6 | +1058.9 | +32.4 |
-| `bza_apply` (history as a block) | full | 46,512 | 2 + block | 19,917 | 43.2% | +209.4 | +52.9 | +905.3 | +16.8 |
-| `bza_range_lock` | 32 slots | 23,666 | 0 | 3,494 | 43.4% | +822.8 | +74.8 | +999.0 | +34.1 |
-| `bza_prog_tracker` | full | 26,385 | 7 | 5,502 | 44.8% | +563.0 | +58.1 | +906.3 | +19.9 |
-| `bza_journal_wr` | full | 29,939 | 8 | 5,629 | 49.9% | +212.8 | +32.4 | +926.4 | +8.8 |
-| `bza_replay` | full | 18,962 | 2 | 3,081 | 44.8% | +469.9 | +19.9 | +1137.3 | +15.0 |
-| `bza_l2p_read` | full | 19,261 | 5 | 3,742 | 47.0% | +56.1 | +66.7 | +958.8 | +19.2 |
-| `bza_csr` | full | 10,709 | 0 | 1,491 | 46.2% | +466.3 | +24.4 | +1125.3 | +18.5 |
-| `bza_commit_seq` | full | 11,005 | 2 | 1,788 | 52.3% | +331.6 | +50.8 | +952.1 | +16.9 |
-| `bza_axi_port` | full | 5,456 | 0 | 696 | 50.5% | +987.9 | +17.8 | +1083.0 | +18.4 |
-| `bza_intake` | full | 2,113 | 0 | 273 | 47.0% | +739.8 | +25.8 | +991.7 | +30.0 |
-| `bza_cpl_arb` | full | 1,401 | 0 | 190 | 50.8% | +981.1 | +15.2 | +1081.1 | +26.1 |
-| `bza_rel_arb` | full | 1,165 | 0 | 151 | 54.8% | +1048.3 | +27.3 | +1112.0 | +32.3 |
-| `bza_pwr_ctl` | full | 107 | 0 | 14 | 57.4% | +1354.4 | +57.7 | +1571.4 | +31.4 |
+| `bza_ap_history` | full | 43,995 | 0 | 5,881 | 48.6% | +1047.1 | +53.1 | +1408.8 | +14.7 |
+| `bza_shadow_map` | 256 rows | 40,095 | 12 | 8,725 | 31.0% | +488.4 | +55.1 | +949.8 | +14.3 |
+| `bza_apply` (history as a block) | full | 51,111 | 2 + block | 20,236 | 43.9% | +91.5 | +45.4 | +784.7 | +13.3 |
+| `bza_range_lock` | 32 slots | 23,845 | 0 | 3,514 | 43.4% | +806.0 | +56.9 | +967.6 | +15.5 |
+| `bza_prog_tracker` | full | 28,977 | 7 | 5,736 | 46.7% | +495.1 | +44.7 | +879.9 | +13.8 |
+| `bza_journal_wr` | full | 33,567 | 8 | 6,022 | 52.9% | +169.2 | +26.8 | +812.9 | +13.7 |
+| `bza_replay` | full | 20,868 | 2 | 3,215 | 47.5% | +377.0 | +55.1 | +1070.3 | +11.7 |
+| `bza_l2p_read` | full | 20,905 | 5 | 3,905 | 48.8% | +52.2 | +40.6 | +921.9 | +13.6 |
+| `bza_csr` | full | 11,192 | 0 | 1,537 | 47.6% | +399.1 | +45.4 | +1058.8 | +13.8 |
+| `bza_commit_seq` | full | 11,421 | 2 | 1,816 | 52.8% | +219.2 | +34.9 | +867.1 | +12.3 |
+| `bza_axi_port` | full | 5,962 | 0 | 736 | 53.4% | +921.4 | +21.1 | +1022.1 | +9.9 |
+| `bza_intake` | full | 2,247 | 0 | 292 | 47.8% | +493.6 | +12.5 | +818.9 | +12.9 |
+| `bza_cpl_arb` | full | 1,578 | 0 | 203 | 54.3% | +935.9 | +10.8 | +1032.9 | +13.2 |
+| `bza_rel_arb` | full | 1,230 | 0 | 159 | 54.2% | +992.6 | +6.8 | +1060.1 | +13.3 |
+| `bza_pwr_ctl` | full | 113 | 0 | 15 | 55.6% | +1302.0 | +37.8 | +1520.0 | +10.0 |
 
 Bzura-GC:
 
 | Unit | Size | Cells | Macros | Area (um2) | Util. | WC setup | WC hold | BC setup | BC hold |
 |---|---|---|---|---|---|---|---|---|---|
-| `bza_gc_move` | full | 44,018 | 4 | 7,346 | 43.3% | +428.3 | +55.0 | +799.2 | +17.1 |
-| `bza_gc_scan` | full | 26,788 | 0 | 3,928 | 44.2% | +551.0 | +40.6 | +1058.7 | +17.2 |
-| `bza_gc_erase` | full | 24,146 | 32 | 11,999 | 28.5% | +114.9 | +37.6 | +948.9 | +5.7 |
-| `bza_gc_csr` | full | 17,207 | 0 | 2,367 | 47.2% | +673.4 | +38.2 | +1246.2 | +22.8 |
-| `bza_gc_table` (1.0) | full | 14,286 | 16 | 6,536 | 30.6% | +189.5 | +61.8 | +823.2 | +26.5 |
-| `bza_gc_axi_rd` | full | 1,482 | 0 | 180 | 51.7% | +1038.1 | +8.4 | +1106.5 | +22.2 |
-| `bza_gc_select` (1.0) | full | 1,079 | 0 | 136 | 48.0% | +1015.6 | +4.5 | +1391.3 | +22.5 |
-| `bza_gc_flash` | full | 832 | 0 | 110 | 50.6% | +877.1 | +18.7 | +1031.1 | +29.0 |
+| `bza_gc_move` | full | 44,818 | 4 | 7,418 | 43.9% | +457.5 | +54.5 | +795.9 | +13.8 |
+| `bza_gc_scan` | full | 27,306 | 0 | 3,968 | 44.6% | +447.5 | +53.2 | +934.9 | +13.1 |
+| `bza_gc_erase` | full | 23,143 | 32 | 11,911 | 28.3% | +61.0 | +27.6 | +886.0 | +4.6 |
+| `bza_gc_csr` | full | 17,225 | 0 | 2,378 | 47.7% | +534.0 | +42.2 | +1159.4 | +13.4 |
+| `bza_gc_table` | full | 15,752 | 16 | 6,679 | 31.3% | +72.2 | +54.5 | +709.7 | +13.2 |
+| `bza_gc_axi_rd` | full | 1,628 | 0 | 192 | 55.1% | +985.8 | +12.9 | +1055.4 | +13.7 |
+| `bza_gc_select` | full | 1,134 | 0 | 141 | 49.8% | +933.1 | +10.8 | +1321.2 | +16.3 |
+| `bza_gc_flash` | full | 929 | 0 | 117 | 52.7% | +842.4 | +16.2 | +986.7 | +12.9 |
 
 Bzura-RR:
 
 | Unit | Size | Cells | Macros | Area (um2) | Util. | WC setup | WC hold | BC setup | BC hold |
 |---|---|---|---|---|---|---|---|---|---|
-| `bza_rr_ldpc_lane` | full | 773 | 0 | 103 | 47.4% | +920.5 | +16.6 | +1047.2 | +29.2 |
-| `bza_rr_ldpc` (64 lanes as blocks) | full | 54,129 | 53 + 64 blocks | 43,463 | 27.4% | +539.8 | +18.5 | +1198.7 | +3.1 |
-| `bza_rr_sense` | full | 37,036 | 16 | 49,671 | 36.4% | +75.1 | +47.4 | +765.3 | +31.7 |
-| `bza_rr_csr` | full | 19,679 | 0 | 2,787 | 43.8% | +598.4 | +72.0 | +890.6 | +36.0 |
-| `bza_rr_job` | full | 11,413 | 0 | 1,602 | 44.4% | +694.9 | +36.9 | +938.2 | +25.9 |
-| `bza_rr_load` | full | 8,925 | 0 | 1,071 | 46.8% | +1058.3 | +22.4 | +1116.6 | +19.1 |
-| `bza_rr_out` | full | 6,466 | 2 | 1,469 | 44.6% | +933.7 | +19.0 | +1070.9 | +5.2 |
-| `bza_rr_seq` | full | 6,120 | 0 | 845 | 44.1% | +852.1 | +29.1 | +1124.4 | +22.8 |
-| `bza_rr_hist` | full | 5,583 | 0 | 897 | 43.4% | +533.8 | +75.5 | +860.1 | +44.6 |
+| `bza_rr_ldpc_lane` | full | 811 | 0 | 105 | 48.4% | +857.3 | +16.5 | +990.2 | +17.3 |
+| `bza_rr_ldpc` (64 lanes as blocks) | full | 65,489 | 53 + 64 blocks | 44,477 | 28.0% | +238.6 | +15.5 | +1049.5 | -20.4 |
+| `bza_rr_sense` | full | 38,361 | 16 | 49,768 | 36.6% | +114.9 | +49.5 | +759.4 | +11.9 |
+| `bza_rr_csr` | full | 19,906 | 0 | 2,808 | 44.1% | +538.1 | +62.4 | +835.5 | +21.9 |
+| `bza_rr_job` | full | 11,682 | 0 | 1,627 | 45.1% | +645.3 | +45.8 | +891.4 | +20.5 |
+| `bza_rr_load` | full | 9,230 | 0 | 1,098 | 48.0% | +1012.0 | +34.0 | +1068.8 | +15.1 |
+| `bza_rr_out` | full | 7,171 | 2 | 1,529 | 46.4% | +866.5 | +41.3 | +1001.3 | +10.9 |
+| `bza_rr_seq` | full | 6,329 | 0 | 857 | 44.6% | +755.0 | +29.4 | +1048.2 | +14.4 |
+| `bza_rr_hist` | full | 5,693 | 0 | 902 | 43.6% | +421.0 | +67.3 | +774.5 | +30.5 |
 
 Cells are the placed standard cells without fill and tap cells, repair
-buffers included, which is why `bza_apply` and `bza_gc_move` pass 40,000
-after syntheses of 32,521 and 38,843 cells, and `bza_rr_ldpc` after one of
-19,270 cells, about 31,000 of its placed cells being repair buffers and
-inverters on the long wires between its register files and lanes. Area
-includes the macros and, for `bza_apply` and `bza_rr_ldpc`, the blocks.
-Bzura-RR's nine layouts come from one run of `make pnr` with `PNR_UNITS`
-naming them, two at a time on four cores, which took 28 minutes while other
-work shared the machine. The collector's six units whose RTL changed
-in release 1.0.1 were laid out again on that RTL (`make pnr` with
-`PNR_UNITS` naming them, one at a time on two cores, 18 minutes), with every
-net routed, no router DRC violation, no negative slack and every routed
-netlist proved equivalent, and `bza_gc_move` once more after its change for
-strays (one unit on two cores, 172 s). Bzura-AWC's six units whose RTL changed in release
-1.0.2 (`bza_l2p_read`, `bza_commit_seq`, `bza_journal_wr`, `bza_axi_port`,
-`bza_intake` and `bza_csr`) were laid out again on that RTL in the same way,
-two at a time on three cores each, in 14 minutes, and `bza_commit_seq` once
-more after its reserve flag changed (one unit on three cores, 142 s). The rows marked 1.0 and the
-other rows of Bzura-AWC are from the last full run of `make pnr`.
+buffers included, which is why `bza_ap_history`, `bza_apply`, `bza_gc_move`
+and `bza_rr_ldpc` pass 40,000. Most of those buffers delay the units' inputs
+for hold, because a unit laid out alone gets its inputs 50 ps after the edge
+at its port while its registers see the clock a whole tree later, and
+`bza_rr_ldpc` also buffers the long wires between its register files and
+lanes. Area includes the macros and, for `bza_apply` and `bza_rr_ldpc`, the
+blocks. The hold slack in the tables is what is left after the 20 ps of hold
+uncertainty.
+
+Every row comes from the layouts of this release, all on the final RTL and
+constraints. `make pnr` ran the 32 units four at a time on two cores each
+while the CI checks shared the machine, and `bza_apply` and `bza_rr_ldpc`
+ran beside it from the same commit with their blocks copied from that run,
+because the layout of a unit that waits for a block is started last. The
+layouts took about 50 minutes. `bza_apply` was laid out a second time after
+it was given the larger hold-repair budget.
 
 ## Bzura-GC
 
@@ -343,20 +340,19 @@ through `sw/bza_gc_regs.h`.
 | Control outputs known after reset from unknown state | all | 15 of 15, in all 2,417 samples | `make gls` |
 | Line and branch coverage of the collector's RTL | 90% each, every plan cover point reached | 100.0% lines, 99.9% branches, 5 unreachable points excluded with reasons, 9 of 9 cover points | `make coverage` |
 | Mutants killed | 30 rows, at most two waived | 29 of 30 killed, 1 proved equivalent and waived (m60) | `make mutants` |
-| Formal proofs at 8 superblocks, 8 in-flight entries, 2 active shards | table counts, erase rule, in-flight entries, freeze, progress | table counts, the erase rule, in-flight entries, the freeze, ERASE within 64 cycles of the fence acknowledge, FREE_FIFO_FULL drops and their log entries, the table taking each erase-control request within 23 waiting cycles, the head's bound to its count read (59 cycles with a nearly idle table, 227 under any load), and the mover's verdict on strays taken at their arrival proved unbounded; 18 tasks | `make formal` |
+| Formal proofs at 8 superblocks, 8 in-flight entries, 2 active shards | table counts, erase rule, in-flight entries, freeze, progress | table counts, the erase rule, in-flight entries, the freeze, ERASE within 64 cycles of the fence acknowledge, FREE_FIFO_FULL drops and their log entries, the table taking each erase-control request within 23 waiting cycles, the head's bound to its count read (59 cycles with a nearly idle table, 227 under any load), and the mover's verdict on strays taken at their arrival, also for a completion while its COPY waits in the flash port, proved unbounded; 19 tasks | `make formal` |
 | Worst setup slack, ideal clocks, ASAP7 slow corner, full size | 0 ps or more at 2,350 ps, 50 ps uncertainty | +4.1 ps, total negative slack 0, 97,205 cells (layout estimate: met with 26 ps to spare) | `make synth` (`synth-gc`) |
-| Layouts with every net routed and no router DRC violation | every unit | 8 of 8 at full size (0 unrouted nets, 0 violations), 6 of them laid out again for 1.0.1 | `make pnr` |
-| Worst setup slack over the layouts, WC corner | 0 ps or more at 2,350 ps | +114.9 ps (`bza_gc_erase`), total negative slack 0 | `make pnr` |
-| Worst hold slack over the layouts, WC corner | 0 ps or more | +4.5 ps (`bza_gc_select`, release 1.0 layout), total negative slack 0 | `make pnr` |
-| Worst setup slack over the layouts, BC corner | 0 ps or more at 2,350 ps | +823.2 ps (`bza_gc_table`, release 1.0 layout), total negative slack 0 | `make pnr` |
-| Worst hold slack over the layouts, BC corner | 0 ps or more | +5.7 ps (`bza_gc_erase`), total negative slack 0 | `make pnr` |
+| Layouts with every net routed and no router DRC violation | every unit | 8 of 8 at full size (0 unrouted nets, 0 violations) | `make pnr` |
+| Worst setup slack over the layouts, WC corner | 0 ps or more at 2,350 ps, 50 ps uncertainty | +61.0 ps (`bza_gc_erase`), total negative slack 0 | `make pnr` |
+| Worst hold slack over the layouts, WC corner | 0 ps or more, 20 ps uncertainty | +10.8 ps (`bza_gc_select`), total negative slack 0 | `make pnr` |
+| Worst setup slack over the layouts, BC corner | 0 ps or more at 2,350 ps, 50 ps uncertainty | +709.7 ps (`bza_gc_table`), total negative slack 0 | `make pnr` |
+| Worst hold slack over the layouts, BC corner | 0 ps or more, 20 ps uncertainty | +4.6 ps (`bza_gc_erase`), total negative slack 0 | `make pnr` |
 | Routed netlists proved equal to their RTL | every layout | 8 of 8 | `make pnr` |
 | Protocol models | every configuration passes | 23 of 23 configurations of both blocks' models as expected, in 11 minutes (release 1.0) | `make model` |
 
 The measurements use the DRAM model at 100 cycles of latency with 25% random
 backpressure on AR and R. The synthesis figure moves by tens of picoseconds
-from run to run, for the same reason as Bzura-AWC's. The rows marked release
-1.0 were not measured again on the RTL of release 1.0.1.
+from run to run, for the same reason as Bzura-AWC's.
 
 ## Bzura-RR
 
