@@ -127,7 +127,7 @@ listed in `tools/README.rst`.
 | Routed netlists proved equal to their RTL | every layout | 15 of 15 | `make pnr` |
 | Synthesized netlist in the top-level harness | one test passes | `smoke` and `random_mix` (seed 101) pass | `make gls` |
 | Control outputs known after reset from unknown state | all | 17 of 17, in all 417 samples | `make gls` |
-| Line and branch coverage of Bzura-AWC's RTL | 90% each | 96.9% lines (2,660 of 2,744), 97.2% branches (2,085 of 2,146) | `make coverage` |
+| Line and branch coverage of Bzura-AWC's RTL | 90% each | 98.0% lines (2,736 of 2,792), 97.5% branches (2,117 of 2,172) | `make coverage` |
 | Mutants killed | every mutant, at most two waived | 47 of 49 killed, 2 proved equivalent and waived (m15, m16) | `make mutants` |
 | Formal proofs at 4 slots and 8 shadow entries | all four properties | window exclusion, read-lock safety and free-list uniqueness proved unbounded; the quiesce bound, counted from the take edge, proved from the power-loss controller's end condition, through replay, the memory port, the apply window, the commit sequencer's summary offer and the L2P reader's lock release, with the journal writer and the apply engine's backlog assumed (see the known issues), and the summary offer also after a replay that stops anywhere in the ring; 23 tasks | `make formal` |
 
@@ -243,7 +243,7 @@ Bzura-RR:
 | Unit | Size | Cells | Macros | Area (um2) | Util. | WC setup | WC hold | BC setup | BC hold |
 |---|---|---|---|---|---|---|---|---|---|
 | `bza_rr_ldpc_lane` | full | 811 | 0 | 105 | 48.4% | +857.3 | +16.5 | +990.2 | +17.3 |
-| `bza_rr_ldpc` (64 lanes as blocks) | full | 65,489 | 53 + 64 blocks | 44,477 | 28.0% | +238.6 | +15.5 | +1049.5 | -20.4 |
+| `bza_rr_ldpc` (64 lanes as blocks) | full | 64,923 | 53 + 64 blocks | 44,426 | 28.0% | +187.2 | +25.2 | +1044.5 | +0.1 |
 | `bza_rr_sense` | full | 38,361 | 16 | 49,768 | 36.6% | +114.9 | +49.5 | +759.4 | +11.9 |
 | `bza_rr_csr` | full | 19,906 | 0 | 2,808 | 44.1% | +538.1 | +62.4 | +835.5 | +21.9 |
 | `bza_rr_job` | full | 11,682 | 0 | 1,627 | 45.1% | +645.3 | +45.8 | +891.4 | +20.5 |
@@ -268,7 +268,10 @@ while the CI checks shared the machine, and `bza_apply` and `bza_rr_ldpc`
 ran beside it from the same commit with their blocks copied from that run,
 because the layout of a unit that waits for a block is started last. The
 layouts took about 50 minutes. `bza_apply` was laid out a second time after
-it was given the larger hold-repair budget.
+it was given the larger hold-repair budget, and `bza_rr_ldpc` a third time
+with a hold margin of 30 ps, after its second layout ended 20.4 ps short of
+hold at one register-file pin at the fast corner. The constraints and
+settings of the final commit are those of every row.
 
 ## Bzura-GC
 
@@ -333,8 +336,8 @@ through `sw/bza_gc_regs.h`.
 | Relocation of valid MUs, 2,000-cycle copies, answers within 200 cycles | 1 per 16 cycles | 10.98 cycles per MU | `make test` (`gc_targets_move`) |
 | ERASE after the three conditions hold (fence acknowledge) | 64 cycles | 2 cycles | `make test` (`gc_targets`) |
 | Power-cut campaign | 500 cut points, no mismatch | 500 cut points, no mismatch | `make test` (`gc_cut_campaign`) |
-| Top-level tests | all pass | 86 of 86, and 10 of 10 with a real Bzura-AWC as shard 0 | `make test` |
-| System test, four Bzura-AWC shards under the collector | at least 50 power cuts, no mismatch, every run collects | 58 cuts and 20 collector resets in 13 runs, no mismatch, each reset with flash commands and remaps outstanding; 425 superblocks erased and freed, 352 opened again for host writes or destinations | `make test` (`sys_cuts`, `dv/sys_tb`) |
+| Top-level tests | all pass | 92 of 92, and 10 of 10 with a real Bzura-AWC as shard 0 | `make test` |
+| System test, four Bzura-AWC shards under the collector | at least 50 power cuts, no mismatch, every run collects | 58 cuts and 20 collector resets in 13 runs, no mismatch, each reset with flash commands and remaps outstanding; 417 superblocks erased and freed, 340 opened again for host writes or destinations | `make test` (`sys_cuts`, `dv/sys_tb`) |
 | Longer system test | more cuts than `make test`, no mismatch | 72 cuts and 18 collector resets in 6 runs, no mismatch; the seventh run, `sys_cuts 21`, fails on the known issue of a busy collector's reset while a shard holds a remap | the long list of `make system-long`, run by `dv/sys_tb/run.sh` |
 | Synthesized netlist in the top-level harness | one test passes | `gc_smoke` and `gc_random` (seed 1) pass | `make gls` |
 | Control outputs known after reset from unknown state | all | 15 of 15, in all 2,417 samples | `make gls` |
@@ -438,8 +441,8 @@ rule of the code that the specification states.
 | Every decode bit exact with the reference model, no miscorrection | all tests | 38 of 38 top-level runs pass (40 of 40 harness cover points) with every decode compared with the model (decoded bits, iterations, and the syndrome weight through the best step it selects), no data corruption; the decoder's unit test compares 8 cases decode by decode | `make test` |
 | Worst setup slack, ideal clocks, ASAP7 slow corner, full size | 0 ps or more at 2,350 ps, 50 ps uncertainty | +61.6 ps, total negative slack 0, 126,381 cells (layout estimate: met with 31 ps to spare) | `make synth` (`synth-rr`) |
 | Layouts with every net routed and no router DRC violation | every unit | 9 of 9 at full size (0 unrouted nets, 0 violations) | `make pnr` |
-| Worst setup and hold slack over the layouts, WC corner | 0 ps or more at 2,350 ps | setup +75.1 ps (`bza_rr_sense`), hold +16.6 ps (`bza_rr_ldpc_lane`) | `make pnr` |
-| Worst setup and hold slack over the layouts, BC corner | 0 ps or more at 2,350 ps | setup +765.3 ps (`bza_rr_sense`), hold +3.1 ps (`bza_rr_ldpc`) | `make pnr` |
+| Worst setup and hold slack over the layouts, WC corner | 0 ps or more at 2,350 ps, 50 ps and 20 ps uncertainty | setup +114.9 ps (`bza_rr_sense`), hold +16.5 ps (`bza_rr_ldpc_lane`) | `make pnr` |
+| Worst setup and hold slack over the layouts, BC corner | 0 ps or more at 2,350 ps, 50 ps and 20 ps uncertainty | setup +759.4 ps (`bza_rr_sense`), hold +0.1 ps (`bza_rr_ldpc`) | `make pnr` |
 | Routed netlists proved equal to their RTL | every layout | 9 of 9 | `make pnr` |
 | Synthesized netlist in the top-level harness | one test passes | `rr_smoke` (seed 1) passes in the same 2,814 cycles as the RTL | `make gls` |
 | Control outputs known after reset from unknown state | all | 8 of 8, in all 417 samples | `make gls` |
@@ -506,8 +509,16 @@ now time the release of `rst_n`, so that every register with an asynchronous
 reset leaves reset on the same edge, require every output to hold for 50 ps
 after the edge, which is what every input assumes of its driver, and carry
 50 ps of setup and 20 ps of hold uncertainty. Every unit of the three blocks
-was laid out again under them. The journal writer and the decoder needed a
-larger buffer budget for their hold repair (`syn/hold_buffers.tcl`).
+was laid out again under them. The journal writer, the apply engine and the
+decoder needed a larger buffer budget for their hold repair
+(`syn/hold_buffers.tcl`), and the decoder also a hold margin.
+
+For these releases the following were run on the final RTL: `make ci` from a
+clean clone (lint, the unit and top-level tests of the three blocks with the
+system test, elaboration, coverage, the 109 mutant rows and the 53 proof
+tasks), `make synth`, `make gls` and `make pnr` for all 32 units with the
+equivalence check of every routed netlist. The figures in the tables above
+come from those runs.
 
 ### Bzura-GC 1.0.2
 
@@ -782,7 +793,7 @@ since been replaced by those measured for 1.0.1.
 | Bzura-AWC: `bza_shadow_map` does not route clean at its full 512 rows | best of three macro placements was 1,830 router DRC violations at the register-file pins; it is laid out at 256 rows, where it routes clean |
 | Bzura-GC: synthesis margin after two attempts | the request was a layout estimate that meets 425 MHz with real margin, where 1.0 had 4 ps. The scanner's LPN to L2P address path has its own stage since 1.0.1. With the 50 ps of setup uncertainty that the constraints now carry, the estimate of release 1.0.2 is met with 26 ps to spare (`make synth-gc`, +4.1 ps with ideal clocks), on the 64-bit compare of a release sequence number with the running maximum in `bza_gc_erase_seq`. An earlier attempt built that compare as a tree: it left the worst paths, but the estimate stayed at 41 ps (without uncertainty) on a 32-bit counter increment of the CSR block and a table stage, and an attempt that compared one stage early came out 83.7 ps short with ideal clocks. Neither was kept. Every unit's own layout meets the slow corner with the uncertainty |
 | Bzura-GC: limits of the test with a real Bzura-AWC | the four-shard system test (`dv/sys_tb`) injects no AXI errors and no LOAD_P2L failures, does not cut power during replay and resets no shard alone. The one-shard test (`dv/gc_awc_tb`) still keeps shards 1 to 3 idle and takes collector destinations only from superblocks never used before in its run |
-| Bzura-GC: one branch and one checker cover property are not reached | `make coverage` reaches 1,157 of 1,158 branches and 77 of the 78 cover properties outside the plan. `c_deep_backlog` needs three single-event errors of the erase control or the CSR block within a few cycles while four other sources log back to back, and `gc_error_sources` lines up two. The settle timer's branch needs one count read of `bza_gc_erase_slot` to wait 64 cycles behind the erase control's other table requests. The longest wait seen is 12 cycles, and by count it stays under about 60, which is not proved |
+| Bzura-GC: one branch and one checker cover property are not reached | `make coverage` reaches 1,161 of 1,162 branches and 80 of the 81 cover properties outside the plan. `c_deep_backlog` needs three single-event errors of the erase control or the CSR block within a few cycles while four other sources log back to back, and `gc_error_sources` lines up two. The settle timer's branch needs one count read of `bza_gc_erase_slot` to wait 64 cycles behind the erase control's other table requests. The longest wait seen is 12 cycles, and by count it stays under about 60, which is not proved |
 | Bzura-RR: the job bound is not proved as one chain | the proofs at Z = 4 close the command pick, the load, a drained read's end, the answer of each read and the wait of an end record, but not the decode length (asserted at 480 cycles an iteration plus 64 in every test) or the output latency (measured at 70 cycles against 100). The end-record bound holds while verdicts never come two cycles in a row, which the decode length gives. Two attempts were made |
 | Bzura-RR: thin synthesis margin | the full block meets 2,350 ps with 50 ps of setup uncertainty at +61.6 ps with ideal clocks, and the layout estimate of the whole block has 31 ps to spare, on the sense buffer's intake head to its write-back bits (`make synth-rr`). Every unit's own layout meets the slow corner |
 | Bzura-RR: what the testbench does not check | a decode's verdict is not visible at the ports, so the order of two results is checked only where the ports bound both ends (a failed read, a job without reads, a decode's last beat and first data beat), and two successes whose data are both held have no checked order. HIST_DATA races with a job's update are tested on one entry (`rr_history_race`), not in the random tests. The decoder's forward and the count buffer's forward of the plan do not exist: a read of a pending column waits for its write, and a read-modify-write writes back in the cycle after its read, so the cover points are a stall and two read-modify-writes of one row back to back |
