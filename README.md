@@ -790,6 +790,7 @@ since been replaced by those measured for 1.0.1.
 | Issue | Reason |
 |---|---|
 | Bzura-AWC: the quiesce bound is not proved through the journal writer and the apply engine | the proof chain closes when replay was running at the take. In the normal mode the commit sequencer's summary offer and the L2P reader's lock release are now proved links, but the journal writer's link (build, write and retire every accepted record) and the apply engine's backlog with its cycles per record are still assumed. At reduced sizes, bounded model checking of the journal writer reached step 50 without a counterexample and k-induction failed at its first step. The apply engine's link has no harness. This was the last attempt. The power tests measure 2,180 cycles worst at full size against 4,096 |
+| Bzura-AWC: a write whose prefetch failed is kept from being sequenced by timing | after an AXI error on a prefetch, the commit sequencer stops at least 3 cycles before that write's slot could become ready to sequence. The top-level checker asserts in every test that no slot whose prefetch failed is sequenced, but no proof covers it |
 | Bzura-AWC: `bza_shadow_map` does not route clean at its full 512 rows | best of three macro placements was 1,830 router DRC violations at the register-file pins; it is laid out at 256 rows, where it routes clean |
 | Bzura-GC: synthesis margin after two attempts | the request was a layout estimate that meets 425 MHz with real margin, where 1.0 had 4 ps. The scanner's LPN to L2P address path has its own stage since 1.0.1. With the 50 ps of setup uncertainty that the constraints now carry, the estimate of release 1.0.2 is met with 26 ps to spare (`make synth-gc`, +4.1 ps with ideal clocks), on the 64-bit compare of a release sequence number with the running maximum in `bza_gc_erase_seq`. An earlier attempt built that compare as a tree: it left the worst paths, but the estimate stayed at 41 ps (without uncertainty) on a 32-bit counter increment of the CSR block and a table stage, and an attempt that compared one stage early came out 83.7 ps short with ideal clocks. Neither was kept. Every unit's own layout meets the slow corner with the uncertainty |
 | Bzura-GC: limits of the test with a real Bzura-AWC | the four-shard system test (`dv/sys_tb`) injects no AXI errors and no LOAD_P2L failures, does not cut power during replay and resets no shard alone. The one-shard test (`dv/gc_awc_tb`) still keeps shards 1 to 3 idle and takes collector destinations only from superblocks never used before in its run |
