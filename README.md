@@ -253,8 +253,8 @@ Bzura-RR:
 | `bza_rr_hist` | full | 5,693 | 0 | 902 | 43.6% | +421.0 | +67.3 | +774.5 | +30.5 |
 
 Cells are the placed standard cells without fill and tap cells, repair
-buffers included, which is why `bza_ap_history`, `bza_apply`, `bza_gc_move`
-and `bza_rr_ldpc` pass 40,000. Most of those buffers delay the units' inputs
+buffers included, which is why `bza_ap_history`, `bza_shadow_map`,
+`bza_apply`, `bza_gc_move` and `bza_rr_ldpc` pass 40,000. Most of those buffers delay the units' inputs
 for hold, because a unit laid out alone gets its inputs 50 ps after the edge
 at its port while its registers see the clock a whole tree later, and
 `bza_rr_ldpc` also buffers the long wires between its register files and
@@ -265,7 +265,7 @@ uncertainty.
 Every row comes from the layouts of this release, all on the final RTL and
 constraints. `make pnr` ran the 32 units four at a time on two cores each
 while the CI checks shared the machine, and `bza_apply` and `bza_rr_ldpc`
-ran beside it from the same commit with their blocks copied from that run,
+ran beside it with their blocks copied from that run,
 because the layout of a unit that waits for a block is started last. The
 layouts took about 50 minutes. `bza_apply` was laid out a second time after
 it was given the larger hold-repair budget, and `bza_rr_ldpc` a third time
