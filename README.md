@@ -93,9 +93,9 @@ make gls         # synthesized netlists of the three blocks in the simulator, an
 make pnr         # layout of the units of the three blocks at both corners, and equivalence of the routed netlists (outside CI)
 ```
 
-`.ci/run` installs what is missing and runs `make ci`, which took 35
-minutes (2,121 s) on eight cores in its last run from a clean clone, with the
-proofs done after 1,469 s. Lint, elaboration,
+`.ci/run` installs what is missing and runs `make ci`, which took 46
+minutes (2,754 s) on eight cores in its last run from a clean clone with an
+empty `HOME`, with the proofs done after 1,620 s. Lint, elaboration,
 the proofs and the mutants run alongside the tests and coverage. The unit tests
 and the mutants' tests build with the simulator of `make test`, which took the
 whole mutant table from 2,632 s to 708 s with four jobs, and each mutant's
