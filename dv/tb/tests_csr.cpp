@@ -9,21 +9,9 @@
 
 #include "regs.h"
 #include "tests.h"
+#include "tests_more.h"
 
 namespace bza {
-namespace more {
-
-// Defined with the GC tests
-const Command* find_command(const Env& env, uint16_t tag);
-void start(Env& env, size_t chunk_count, bool enable_intake);
-void fixed_timing(Env& env, int program_latency);
-void relax_release_order(Env& env);
-void ensure_mapped(Env& env, uint32_t lpn);
-void expect_register(Env& env, const char* name, uint16_t addr, uint32_t expected);
-void check_model_counters(Env& env);
-
-}  // namespace more
-
 namespace {
 
 using namespace more;

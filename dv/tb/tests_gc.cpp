@@ -10,6 +10,7 @@
 
 #include "regs.h"
 #include "tests.h"
+#include "tests_more.h"
 
 namespace bza {
 namespace more {
@@ -176,15 +177,6 @@ class Monitor {
 };
 
 // Durable records read back from the ring
-
-struct RecordView {
-  uint64_t seq;
-  uint32_t type;
-  uint32_t offset;
-  uint64_t durable_cycle;
-  std::vector<Beat> beats;
-};
-
 std::vector<RecordView> read_records(const Env& env) {
   std::vector<RecordView> records;
   for (const Env::RecordInfo& info : env.record_log) {
@@ -199,9 +191,6 @@ std::vector<RecordView> read_records(const Env& env) {
   }
   return records;
 }
-
-using Table = std::unordered_map<uint32_t, uint32_t>;
-using ReleaseList = std::vector<std::pair<uint32_t, uint32_t>>;
 
 Table initial_table(const Env& env) {
   Table table;

@@ -11,30 +11,9 @@
 
 #include "regs.h"
 #include "tests.h"
+#include "tests_more.h"
 
 namespace bza {
-namespace more {
-
-// Defined with the GC tests
-struct RecordView {
-  uint64_t seq;
-  uint32_t type;
-  uint32_t offset;
-  uint64_t durable_cycle;
-  std::vector<Beat> beats;
-};
-using Table = std::unordered_map<uint32_t, uint32_t>;
-using ReleaseList = std::vector<std::pair<uint32_t, uint32_t>>;
-const Command* find_command(const Env& env, uint16_t tag);
-void start(Env& env, size_t chunk_count, bool enable_intake);
-void fixed_timing(Env& env, int program_latency);
-std::vector<RecordView> read_records(const Env& env);
-Table initial_table(const Env& env);
-void fold_records(const std::vector<RecordView>& records, uint64_t end_seq, Table* table,
-                  std::map<uint64_t, ReleaseList>* releases);
-
-}  // namespace more
-
 namespace {
 
 using namespace more;

@@ -6,16 +6,9 @@
 
 #include "regs.h"
 #include "tests.h"
+#include "tests_more.h"
 
 namespace bza {
-namespace more {
-
-// Defined with the GC tests
-const Command* find_command(const Env& env, uint16_t tag);
-void start(Env& env, size_t chunk_count, bool enable_intake);
-
-}  // namespace more
-
 namespace {
 
 using more::find_command;
