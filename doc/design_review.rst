@@ -321,7 +321,7 @@ given.
      - data corruption
      - From STATUS.FATAL the commit sequencer offers no record, the journal
        writer makes none durable, and the journal writer, apply engine and
-       L2P reader issue no new AW or AR.
+       L2P reader start no new AW or AR.
      - ``ports_prefetch_read_error``, ``ports_quiesce_read_error``;
        top-level checker
    * - AWC-R11

@@ -311,12 +311,22 @@ closes the intake, and waits for reset. An error response on a read of a host
 read gives that read a READ_ERROR completion. An error response on an L2P
 read of a prefetch, of the apply engine or of replay is fatal in the same way
 and is logged as AXI_READ_ERROR with host tag 0. Nothing derived from a failed
-read is used. From the cycle in which STATUS.FATAL is set, no record is
-sequenced or becomes durable and no new AW or AR is issued, so a write whose
-prefetch failed is never sequenced or completed. Transactions already issued
-finish, completions already queued are posted, and an apply whose L2P write was
-issued releases at its write response. A host read that has not issued its
-table read never completes. Replay's errors are given in the Replay section.
+read is used.
+
+STATUS.FATAL and IRQ bit 0 are set on the first rising edge after the transfer
+of a failing write response, and on the third after the transfer of a failing
+read beat of a prefetch or of the apply engine. A STATUS read whose setup phase
+is the cycle right after the transfer of a failing write response therefore
+still reads FATAL clear. After the edge that sets FATAL, no record is sequenced
+or becomes durable and no unit starts an AW or AR, so a write whose prefetch
+failed is never sequenced or completed. Requests started at or before that edge
+can still be issued after it, at most two AWs and three ARs, because they wait
+in the port's two-entry output stages and, for one AR, in the L2P reader. The W
+beats of every issued AW follow. Transactions already issued finish,
+completions already queued are posted, and an apply whose L2P write was issued
+releases at its write response. A host read in the block when FATAL is set
+completes if its table read's AR is issued, before or after that edge, and is
+never completed otherwise. Replay's errors are given in the Replay section.
 
 The AXI interconnect and the DRAM controller must be reset together with the
 block, because responses to transactions issued before a reset cannot be
@@ -423,9 +433,12 @@ STATUS.REPLAY_DONE is set.
 
 CTRL.INIT sets the tail, the next sequence number and the applied pointer to
 HEAD_OFF and HEAD_SEQ, DURABLE_OFF to HEAD_OFF and DURABLE_SEQ to HEAD_SEQ
-minus one, without reading the ring. The registers show the new values at
-most 4 cycles after the write. The ring must then hold no valid record at
-HEAD_OFF.
+minus one, without reading the ring. The registers show the new values at most
+4 cycles after the write. The ring must then hold no valid record whose
+sequence number is HEAD_SEQ or higher, because a later replay cannot tell such
+a record of an earlier journal from one of its own and would apply it. A ring
+cleared to zero meets this, and so does a HEAD_SEQ above the sequence number of
+every record written to the ring since it was last cleared.
 
 CTRL.INIT and CTRL.REPLAY_START are accepted only while neither has been
 accepted since reset. A CTRL write that sets both, or that sets either once
@@ -462,10 +475,12 @@ Ordering and conflicts
 ----------------------
 
 A host read whose range has a DURABLE or APPLYING overlapping write, or an
-overlapping apply waiting for its turn, steps aside into the read retry
-buffer. It is retried there until its range is clear, and the reads behind it
-go ahead. A read is asked for only while one of the 8 read locks is free, so
-while every lock is held the reads wait in order and none steps aside.
+overlapping apply waiting for its turn, steps aside into the read retry buffer.
+It is retried there until its range is clear, and the reads behind it go ahead.
+Host reads share the 8 read locks with the prefetches of writes, and each
+write's prefetch holds one from its grant until the last beat of its table read
+has arrived. A read is asked for only while a lock is free, so while every lock
+is held the reads wait in order and none steps aside.
 
 ==================================================  =================================================
 Requests that meet                                  Outcome
@@ -532,7 +547,11 @@ While one read is stepped aside on a DURABLE or APPLYING range, a read of a
 range that no DURABLE or APPLYING write overlaps must complete within 300
 cycles of its descriptor handshake, counted to its last completion beat. The
 bound holds with 100 cycles of DRAM latency and 25% random AXI backpressure,
-with a read lock free and no other read ahead of it in the completion queue.
+provided that at the read's handshake no host read taken earlier is still to
+complete, except the stepped-aside one, and the prefetch of every write taken
+earlier has received the last beat of its table read. A read taken while such
+prefetches still wait for their reads queues behind them for a lock and can
+take longer.
 
 A released PPA of one record is never released again by a later record of
 the same run, and every PPA taken from the grant port is, at every moment,
@@ -610,13 +629,16 @@ steps:
 #. Summary. In parallel with the apply step, one RELEASE record with the
    summary flag is written. Its retired section holds the retired PPAs not
    yet in a sequenced record, its rolled-back section holds one beat for each
-   touched group of every command that is not sequenced (lanes outside the
-   command, and lanes whose PPA was not yet granted or whose program failed,
-   are 0xFFFFFFFF), and its GC-dropped section holds the destination PPA of
-   every accepted GC request not yet sequenced. The summary may use the ring's
-   reserve. When all three sections would be empty, no summary is written
-   and no sequence number is used, because a second power failure right
-   after a replay of a full ring may find less than 2 beats free.
+   touched group of every write that holds a slot and is not sequenced (lanes
+   outside the write, and lanes whose PPA was not yet granted or whose program
+   failed, are 0xFFFFFFFF), and its GC-dropped section holds the destination
+   PPA of every accepted GC request not yet sequenced. A write still waiting in
+   the intake at the take edge holds no slot or PPA and gets no beat. There
+   are at most three such writes: two in the intake's descriptor queue and
+   one in its command stage. The summary may use the ring's reserve. When
+   all three sections would be empty, no summary is written and no sequence
+   number is used, because a second power failure right after a replay of a
+   full ring may find less than 2 beats free.
 #. Done. When the summary is durable, or none was needed, and the apply step
    has finished, ``quiesce_done`` rises.
 
@@ -846,14 +868,16 @@ ERRLOG_HEAD0 and ERRLOG_HEAD1 and removes it with ERRLOG_POP. Each new entry
 sets IRQ bit 1. When the log is full a new entry is dropped, and
 ERRLOG_STATUS.OVERFLOW and IRQ bit 2 are set. An entry is visible in
 ERRLOG_STATUS at most 16 cycles after its cause. For REPLAY_STOP the cause is
-the report of the stop, after every ring read has returned. For INVALID_DESC the cause is
-the descriptor's turn at the intake, after the descriptors ahead of it have
+the report of the stop, after every ring read has returned. For AXI_READ_ERROR
+of a host read it is the last beat (RLAST) of the read's table read, and a
+read is logged once however many of its beats fail. For INVALID_DESC the cause
+is the descriptor's turn at the intake, after the descriptors ahead of it have
 left, and for GC_ERROR it is the request's turn at the head of the GC request
-queue, after every earlier GC request has been sequenced. Errors that reach
-the log in one cycle are logged in increasing code order, and errors whose
-causes lie less than 16 cycles apart may be logged in either order. The ERROR
-answer of a malformed GC request is posted only once its GC_ERROR entry is in
-the log (or was dropped because the log was full).
+queue, after every earlier GC request has been sequenced. Errors that reach the
+log in one cycle are logged in increasing code order, and errors whose causes
+lie less than 16 cycles apart may be logged in either order. The ERROR answer
+of a malformed GC request is posted only once its GC_ERROR entry is in the log
+(or was dropped because the log was full).
 
 ====  ===================  ==========================================
 Code  Name                 Tag and detail

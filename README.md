@@ -477,7 +477,7 @@ could lose track of a PPA or release one that the L2P table never held.
   still sequenced, completed and applied the write and released the failed
   beat's data as the overwritten PPA. From the cycle in which STATUS.FATAL is
   set, no record is now sequenced or made durable, and the journal writer, the
-  apply engine and the L2P reader issue no new AW or AR.
+  apply engine and the L2P reader start no new AW or AR.
 * After a fatal error and a power failure, `quiesce_done` could rise in a
   moment with nothing outstanding between two transactions that were still
   queued, and AXI writes followed it. It now waits until those three units
