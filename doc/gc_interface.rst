@@ -329,9 +329,12 @@ Collection
 Selection
 ~~~~~~~~~
 
-Collection runs while CTRL.ENABLE is set and STATUS.FREE_COUNT is below
-GC_LOW, until FREE_COUNT reaches GC_HIGH. Writing 1 to CTRL.FORCE runs one
-selection pass and one claim whatever the free count and ENABLE.
+Collection runs while CTRL.ENABLE is set and STATUS.FREE_COUNT is below GC_LOW,
+until FREE_COUNT reaches GC_HIGH. Writing 1 to CTRL.FORCE runs one selection
+pass and one claim whatever the free count and ENABLE. A forced pass claims its
+victim, which is then relocated and erased, even if ENABLE is cleared after the
+FORCE write. A FORCE written before STATUS.INIT_DONE is set runs its pass once
+it is set.
 
 A selection pass reads every entry once in index order and keeps the SEALED
 entry with the lowest count, the lowest index on a tie. Counts of SEALED
@@ -505,10 +508,10 @@ which the reset sets. A release that firmware lets in while an entry is still
 ABSENT is logged (RELEASE_STATE) and counted there, and a later table write
 overwrites that count.
 
-A collector that firmware has stopped by clearing CTRL.ENABLE and that shows
-STATUS.IDLE has no flash command and no remap request outstanding, so a
-reset then leaves nothing behind. A reset of a busy collector, for example to
-recover from a fault, can leave both, with the rules below.
+A collector that has stopped, as the Registers section defines it, has no flash
+command and no remap request outstanding, so a reset then leaves nothing
+behind. A reset of a busy collector, for example to recover from a fault, can
+leave both, with the rules below.
 
 The flash sequencer can still hold collector commands from before the reset.
 The reset collector issues no flash command until firmware sets CTRL.ENABLE,
@@ -595,8 +598,8 @@ These are the outcomes where requests meet on one superblock, PPA or LPN.
   applied, in either order. A firmware write of an absolute count is taken
   only while CTRL.HOLD is set, because it would otherwise race with releases
   and seals. The collector's own units still change entries under HOLD, so
-  firmware should clear CTRL.ENABLE and wait for STATUS.IDLE before an
-  absolute write.
+  firmware should stop the collector, as the Registers section describes,
+  before an absolute write.
 * A superblock that firmware moves out of FREE while it waits in the free FIFO
   is dropped at the head of the FIFO.
 * A recount and a victim never run at once. A recount that is asked for
@@ -683,8 +686,8 @@ The counters are 32 bits, wrap, and clear on CTRL.CLEAR_COUNTERS. They read 0
 in the cycle after the clear and count the events from that cycle on.
 CNT_COPIES counts each COPY, reissues included, at its ``fcmd`` transfer.
 CNT_ERASES counts an ERASE when the erase control hands it to the flash port,
-which is before its ``fcmd`` transfer while ``fcmd_ready`` is low. An event
-in the same cycle as a write of 1 to its IRQ_STATUS bit leaves the bit set. A
+which is before its ``fcmd`` transfer while ``fcmd_ready`` is low. An event in
+the same cycle as a write of 1 to its IRQ_STATUS bit leaves the bit set. A
 write of HEAD_SEQ_HI or FLOOR_HI takes effect in the following cycle, and
 STATUS.FLOORS_OK shows the last floor written within 4 cycles. A COPY_RETRY
 write applies to every failed COPY whose completion is transferred in the
@@ -692,10 +695,19 @@ write's access cycle or later, and a failure taken earlier and still queued in
 the collector may be judged with either value. A MAX_INFLIGHT write applies to
 the entries taken from the cycle after its access cycle. Entries in use are
 kept when MAX_INFLIGHT is lowered below their number, and no entry is taken
-until fewer are in use. STATUS.IDLE is high while no victim is in progress, no
-scan or recount runs and the erase-wait queue is empty. IRQ_STATUS bits are
-set by their event and cleared by writing 1. ``irq`` is high while any bit is
-set in both IRQ_STATUS and IRQ_ENABLE.
+until fewer are in use. IRQ_STATUS bits are set by their event and cleared by
+writing 1. ``irq`` is high while any bit is set in both IRQ_STATUS and
+IRQ_ENABLE.
+
+STATUS.IDLE is high while no victim is in progress, no scan or recount runs and
+the erase-wait queue is empty. It does not show a selection pass (SELECTING), a
+forced pass that has not yet started, or a claimed victim that waits to start.
+Such a victim can wait with IDLE high for one cycle, and unless a power failure
+has been taken it starts on the next edge, which clears IDLE. The collector has
+stopped once CTRL.ENABLE is clear, STATUS.INIT_DONE is set, and two STATUS
+reads in a row, both made after the last write of CTRL, show IDLE set and
+SELECTING clear. A stopped collector starts no pass, victim, flash command or
+remap request until firmware sets ENABLE, writes FORCE or writes RECOUNT.
 
 Table access
 ~~~~~~~~~~~~
