@@ -269,7 +269,8 @@ Power and status
 ==================  =====  =====  ================================================
 ``power_fail_n``    in     1      board comparator, asynchronous, low = failing
 ``quiesce_done``    out    1      quiesce finished, sticky until reset
-``irq``             out    1      level interrupt, OR of enabled IRQ_STATUS bits
+``irq``             out    1      level interrupt, registered OR of enabled
+                                  IRQ_STATUS bits (one cycle behind them)
 ==================  =====  =====  ================================================
 
 APB4 slave
@@ -828,8 +829,9 @@ start section states. The read-only pointer registers reset to 0, except
 DURABLE_SEQ, which resets to all ones (no record durable). FATAL is set by
 every fatal AXI error and stays until reset. IRQ_STATUS bits are set by their
 event and cleared by writing 1. An event in the same cycle as a write of 1 to
-its IRQ_STATUS bit leaves the bit set. ``irq`` is high while any bit is set in
-both IRQ_STATUS and IRQ_ENABLE.
+its IRQ_STATUS bit leaves the bit set. ``irq`` is registered. It rises on the
+rising edge after a bit is set in both IRQ_STATUS and IRQ_ENABLE, and falls on
+the rising edge after no bit is.
 
 The counters are 32 bits, wrap, and clear on CTRL.CLEAR_COUNTERS. A clear
 drops every count made at or before the rising edge that ends the write's
